@@ -1,0 +1,111 @@
+=================
+Verification plan
+=================
+
+Every test is self-checking, runs on a fixed seed, from random initial state
+(``--x-initial unique``, ``+verilator+rand+reset+2``), with the bound checkers and their
+assertions on, and a cycle watchdog that fails the test when it does not finish. Expected
+values come from models written from this specification (``tests/model`` and the models in
+the unit benches), never from the RTL. ``make test`` builds and runs all of them and closes
+with ``N passed, N failed``.
+
+1. Unit tests
+=============
+
+==================  ==========================================================================
+test                checks
+==================  ==========================================================================
+adc_if_basic        random codes on both channels against a behavioural serial-ADC model;
+                    first start on edge 0 after reset release; start period exactly 1136
+                    clocks and 4 clocks high; sclk divide-by-4 and its phase; strobe phase;
+                    code-to-sample conversion; one strobe per period
+adc_if_errors       nonzero leading bits on either channel (repeat and ``err``); soft reset
+                    inside and outside the frame window; hard reset in mid-frame; period and
+                    phase unchanged across soft reset (zero jitter), restart after hard reset
+adc_if_lead         LEAD_BITS = 2 and 7 builds: frame length, strobe phase, samples
+corr_random         random samples, random W, several windows: all 293 values bit for bit
+                    against a model; sweep latency and 293 consecutive write-backs measured
+                    and printed
+corr_corners        W = 1, W = 1024, all inputs -128 (R = +2^24), a window started on the
+                    first primed sample, abort in mid-window, soft reset and re-priming
+peak_directed       equal values at different |k| (smaller |k| wins), +k against -k (-k
+                    wins), peaks at -146 and +146 (OUT_OF_RANGE), neighbours at the ends
+peak_random         random sweeps against a model, including many equal values
+trig_unit           baseline and detector bit for bit against a model; hysteresis; crossing,
+                    not level; once per arm; first-channel mask including both; channel
+                    enables; software trigger; fixed latency; ``trig_out``
+capbuf_unit         record contents against a model for random PRETRIG and trigger times,
+                    PRETRIG 0 and 2047, wrap of the write pointer; no overrun; readback;
+                    abort and soft reset leave no record
+meas_ctrl_unit      every transition of the state table; HOLDOFF, PRETRIG and priming
+                    conditions in each order; ARM while armed; ABORT; soft reset; auto re-arm
+                    with ``result_valid`` kept
+apb_regs_unit       reset values; RW and W1C with PSTRB per lane; every PSLVERR rule of the
+                    register map; wait states of BUF_DATA and CORR_DATA within the bound;
+                    interrupt causes, enables and ``irq``; result overrun; APB protocol
+                    checker bound
+==================  ==========================================================================
+
+2. Top-level tests
+==================
+
+The top-level bench plays NumPy-generated 12-bit waveforms (``tests/cases``, made by the
+committed generator) through a behavioural serial-ADC model on each port, drives and
+monitors APB with a protocol checker, and compares against the NumPy reference model
+(``tests/model``): trigger sample, all 293 correlation values read back over APB bit for bit,
+the argmax with the tie rules, and the record contents.
+
+==================  ==========================================================================
+test                checks
+==================  ==========================================================================
+top_impulse         impulse pairs with known integer delays of both signs plus noise: T,
+                    293 values, lag, peak neighbours and record against the model; sweep
+                    latency and consecutive updates measured at the top
+top_corners         delay exactly -146 and +146 (OUT_OF_RANGE); an impulse on the pretrigger
+                    boundary; both channels clipped at full scale; a known-frequency tone
+                    captured by software trigger with an FFT bin check on the record
+top_resets          hard reset and soft reset in mid-frame; re-arm; start period exactly
+                    1136 clocks with zero jitter across all three; measurement after each
+top_stats           fixed-seed run of noisy impulse pairs: share of cases whose lag equals
+                    the model's (target at least 95 %), every miss printed
+top_regs            every PSLVERR rule of the register map through the top level
+==================  ==========================================================================
+
+3. Checkers (bound, concurrent SVA)
+===================================
+
+==================  ==========================================================================
+checker             properties
+==================  ==========================================================================
+adc_if_chk          start period exactly SAMPLE_DIV, start high 4 clocks; sclk period 4; one
+                    strobe per period at SAMPLE_PHASE; frame length LEAD_BITS + 12 bits
+trig_chk            at most one trigger per arm; trigger only when enabled; fixed latency
+capbuf_chk          no write at the record start once triggered (no pointer overrun); exactly
+                    2048 - PRETRIG post-trigger writes; no read while capturing
+corr_chk            each lag written exactly once per sample in a window, in order, on
+                    consecutive clocks; first write-back under 16 clocks after the strobe;
+                    never a read and a write to the same bank on one clock; no accumulator
+                    overflow
+peak_chk            results stable except on ``done``; lag within -146..+146; OOR iff lag is
+                    at an end
+meas_ctrl_chk       legal states and transitions only; trigger enable only in WAIT_TRIG
+apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the access phase,
+                    address and controls stable while waiting, bounded wait states, PSLVERR
+                    only with PREADY
+==================  ==========================================================================
+
+4. Measured targets
+===================
+
+=========================================  ==========================  ======================
+target                                     measured by                 figure
+=========================================  ==========================  ======================
+start period exactly 1136 clocks, zero     ``make test``: adc_if_basic,  see README
+jitter across reset and re-arm             adc_if_errors, top_resets
+293 consecutive lag updates a sweep,       ``make test``: corr_random,   see README
+latency under 16 clocks                    top_impulse
+reported lag equals the model's in at      ``make test``: top_stats      see README
+least 95 % of noisy impulse pairs
+correlation values bit for bit on every    ``make test``: corr_random,   see README
+case                                       top_impulse, top_corners
+=========================================  ==========================  ======================
