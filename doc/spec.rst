@@ -201,6 +201,9 @@ hard reset, never skipped, never early or late. ``trig`` forwards it exactly
 TRIG_LATENCY = 2 clocks later with the trigger tag; this **tagged stream** (``valid``, ``x0``,
 ``x1``, ``err``, ``trig``, ``first``) is what ``capbuf``, ``corr``, ``meas_ctrl`` and
 ``apb_regs`` all see, on the same clock. Nothing downstream ever stalls it.
+Every unit downstream of ``adc_if`` finishes its work on one sample well inside the period;
+each accepts the stream at any spacing of 400 clocks or more (unit benches use a shorter
+spacing than SAMPLE_DIV to run faster).
 
 Sample *n* is the sample of the frame started by the *n*-th start pulse after the hard
 reset (n = 0 first). SAMPLE_COUNT counts tagged samples since the hard reset, so sample *n*
