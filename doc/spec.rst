@@ -531,13 +531,60 @@ meas_done          out  1      pulse: a measurement ended (both parts done)
 ============================
 
 The register map, fields, access types, reset values, error rules, wait states and
-interrupts are in ``registers.rst``. Ports of ``apb_regs``: the APB slave of the top
-level; the command pulses and configuration fields above; the status inputs ``state``,
-``armed``, ``result_valid`` (``meas_ctrl``), ``rec_valid``, ``rec_done`` (``capbuf``),
-``primed`` (``corr``), ``soft_reset`` (``meas_ctrl``, to clear trigger status); the tagged
-stream ``s_valid``, ``s_x0``, ``s_x1``, ``s_err``, ``s_trig``, ``s_first``; ``base0``,
-``base1`` (``trig``); the ``peak`` results with ``done``; the two readback request ports
-(``buf_rd_*`` to ``capbuf``, ``corr_rd_*`` to ``corr``); and ``irq``.
+interrupts are in ``registers.rst``. ``apb_regs`` derives RECORD_READY as
+``rec_valid & !armed`` and OUT_OF_RANGE as ``result_valid & pk_oor``, counts SAMPLE_COUNT on
+the tagged stream, latches TRIG_TIME and FIRST_CH on the trigger sample, and keeps the
+sticky bits and interrupt status. A readback fetch raises ``buf_rd_req`` or ``corr_rd_req``
+for one clock and completes the APB access when the matching ``*_rd_valid`` arrives (1 to 3
+clocks later), within the wait-state bound.
+
+=================  ===  =====  ===========================================================
+port               dir  width  meaning
+=================  ===  =====  ===========================================================
+clk, rst_n         in   1
+s_apb_*            --   --     the APB4 slave ports of the top level (section 2.1)
+cmd_arm            out  1      one-clock command pulses, registered
+cmd_abort          out  1
+cmd_soft_reset     out  1
+cmd_sw_trig        out  1
+cfg_auto_rearm     out  1      CTRL.AUTO_REARM
+cfg_ch_en          out  2      CTRL.CH_EN
+cfg_level          out  8      THRESH.LEVEL
+cfg_hyst           out  8      THRESH.HYST
+cfg_shift          out  4      THRESH.SHIFT
+cfg_holdoff        out  16     HOLDOFF
+cfg_pretrig        out  11     PRETRIG
+cfg_window         out  11     WINDOW
+state              in   2      from ``meas_ctrl``
+armed              in   1
+result_valid       in   1
+soft_reset         in   1      ``meas_ctrl`` pulse: clears TRIGGERED, FIRST_CH, TRIG_TIME
+rec_valid          in   1      from ``capbuf``
+rec_done           in   1
+primed             in   1      from ``corr``
+s_valid            in   1      tagged stream from ``trig``
+s_x0, s_x1         in   8
+s_err              in   2
+s_trig             in   1
+s_first            in   2
+base0, base1       in   16     baselines from ``trig``
+pk_done            in   1      from ``peak``: ``done``
+pk_lag             in   9      ``result_lag``
+pk_value           in   26     ``result_value``
+pk_prev            in   26     ``result_prev``
+pk_next            in   26     ``result_next``
+pk_oor             in   1      ``result_oor``
+buf_rd_req         out  1      to ``capbuf`` ``rd_req``
+buf_rd_index       out  11     to ``capbuf`` ``rd_index``
+buf_rd_valid       in   1      from ``capbuf``
+buf_rd_x0          in   8
+buf_rd_x1          in   8
+corr_rd_req        out  1      to ``corr`` ``rd_req``
+corr_rd_index      out  9      to ``corr`` ``rd_index``
+corr_rd_valid      in   1      from ``corr``
+corr_rd_data       in   26
+irq                out  1      registered interrupt level
+=================  ===  =====  ===========================================================
 
 11. Resets
 ==========

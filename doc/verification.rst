@@ -22,7 +22,8 @@ adc_if_basic        random codes on both channels against a behavioural serial-A
 adc_if_errors       nonzero leading bits on either channel (repeat and ``err``); soft reset
                     inside and outside the frame window; hard reset in mid-frame; period and
                     phase unchanged across soft reset (zero jitter), restart after hard reset
-adc_if_lead         LEAD_BITS = 2 and 7 builds: frame length, strobe phase, samples
+adc_if_lead2,       LEAD_BITS = 2 and 7 builds: frame length, strobe phase, samples
+adc_if_lead7
 corr_random         random samples, random W, several windows: all 293 values bit for bit
                     against a model; sweep latency and 293 consecutive write-backs measured
                     and printed
