@@ -27,7 +27,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        -j 2 --output-split 20000
 SIM_RUN_FLAGS       := +verilator+rand+reset+2
 
-.PHONY: all lint lint-verilator lint-checkers lint-slang lint-format format \
+FLOW_PHONY := synth pnr
+.PHONY: $(FLOW_PHONY) all lint lint-verilator lint-checkers lint-slang lint-format format \
         test elab clean lint-unit $(addprefix run-,$(TESTS))
 
 all: lint test elab
@@ -118,6 +119,21 @@ test:
 	echo "$$known known-issue tests failed"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail = 0 ] && [ $$((pass+known)) = $(words $(TESTS)) ] && [ $(words $(TESTS)) -gt 0 ]
+
+# ---------------------------------------------------------------------------------------
+# synth / pnr: the OpenROAD flow on IHP SG13G2, outside the per-landing checks.
+ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+       PROJECT_DIR=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(NPROC)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
+	mkdir -p $(BUILD)/pnr
+	$(ORFS) synth
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
+	mkdir -p $(BUILD)/pnr
+	$(ORFS)
 
 clean:
 	rm -rf $(BUILD)
