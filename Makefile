@@ -51,7 +51,9 @@ lint-slang:
 	  -Wextra --error-limit=0 -Werror
 
 lint-format:
-	verible-verilog-format --verify $(HDL_FILES)
+	@bad=0; for f in $(HDL_FILES); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint-format: $$f is not formatted"; bad=1; }; \
+	done; [ $$bad = 0 ]
 
 # One unit on its own while it is written: make lint-unit UNIT=corr
 lint-unit:
