@@ -1,0 +1,25 @@
+// Binds the measurement-control checker to every meas_ctrl instance.
+bind meas_ctrl meas_ctrl_chk u_meas_ctrl_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_arm       (cmd_arm),
+    .cmd_abort     (cmd_abort),
+    .cmd_soft_reset(cmd_soft_reset),
+    .cfg_auto_rearm(cfg_auto_rearm),
+    .cfg_holdoff   (cfg_holdoff),
+    .cfg_pretrig   (cfg_pretrig),
+    .s_valid       (s_valid),
+    .s_trig        (s_trig),
+    .primed        (primed),
+    .win_done      (win_done),
+    .n_arm         (n_arm_reg),
+    .soft_reset    (soft_reset),
+    .arm           (arm),
+    .abort         (abort),
+    .trig_enable   (trig_enable),
+    .sw_trig_req   (sw_trig_req),
+    .state         (state),
+    .armed         (armed),
+    .result_valid  (result_valid),
+    .meas_done     (meas_done)
+);

@@ -1,0 +1,223 @@
+// Bound checker of meas_ctrl: legal states and transitions of the state table, each with its
+// cause, trigger enable only in WAIT_TRIG, and one-clock datapath pulses.
+`include "loran_delay_defs.vh"
+
+module meas_ctrl_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cmd_arm,
+    input logic        cmd_abort,
+    input logic        cmd_soft_reset,
+    input logic        cfg_auto_rearm,
+    input logic [15:0] cfg_holdoff,
+    input logic [10:0] cfg_pretrig,
+    input logic        s_valid,
+    input logic        s_trig,
+    input logic        primed,
+    input logic        win_done,
+    input logic [15:0] n_arm,
+    input logic        soft_reset,
+    input logic        arm,
+    input logic        abort,
+    input logic        trig_enable,
+    input logic        sw_trig_req,
+    input logic [ 1:0] state,
+    input logic        armed,
+    input logic        result_valid,
+    input logic        meas_done
+);
+
+  localparam logic [1:0] IDLE = `LD_STATE_IDLE;
+  localparam logic [1:0] ARMED = `LD_STATE_ARMED;
+  localparam logic [1:0] WAIT_TRIG = `LD_STATE_WAIT_TRIG;
+  localparam logic [1:0] ACQUIRE = `LD_STATE_ACQUIRE;
+
+  property p_state_known;
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        state
+    );
+  endproperty
+  a_state_known :
+  assert property (p_state_known)
+  else $error("meas_ctrl: state unknown");
+
+  // Legal transitions: the one that each state may not take
+  property p_armed_next;
+    @(posedge clk) disable iff (!rst_n) state == ARMED |=> state != ACQUIRE;
+  endproperty
+  a_armed_next :
+  assert property (p_armed_next)
+  else $error("meas_ctrl: ARMED -> ACQUIRE");
+
+  property p_wait_trig_next;
+    @(posedge clk) disable iff (!rst_n) state == WAIT_TRIG |=> state != ARMED;
+  endproperty
+  a_wait_trig_next :
+  assert property (p_wait_trig_next)
+  else $error("meas_ctrl: WAIT_TRIG -> ARMED");
+
+  property p_acquire_next;
+    @(posedge clk) disable iff (!rst_n) state == ACQUIRE |=> state != WAIT_TRIG;
+  endproperty
+  a_acquire_next :
+  assert property (p_acquire_next)
+  else $error("meas_ctrl: ACQUIRE -> WAIT_TRIG");
+
+  // Each transition has its cause
+  property p_idle_exit;
+    @(posedge clk) disable iff (!rst_n) state == IDLE ##1 state != IDLE |->
+      state == ARMED && arm && $past(
+        cmd_arm && !cmd_abort && !cmd_soft_reset
+    );
+  endproperty
+  a_idle_exit :
+  assert property (p_idle_exit)
+  else $error("meas_ctrl: left IDLE other than by an ARM command to ARMED");
+
+  property p_enable_cause;
+    @(posedge clk) disable iff (!rst_n) state == ARMED ##1 state == WAIT_TRIG |-> $past(
+        primed && n_arm >= cfg_holdoff && n_arm >= {5'd0, cfg_pretrig}
+    );
+  endproperty
+  a_enable_cause :
+  assert property (p_enable_cause)
+  else $error("meas_ctrl: trigger enabled before HOLDOFF, PRETRIG or priming");
+
+  property p_acquire_cause;
+    @(posedge clk) disable iff (!rst_n) state == WAIT_TRIG ##1 state == ACQUIRE |-> $past(
+        s_valid && s_trig
+    );
+  endproperty
+  a_acquire_cause :
+  assert property (p_acquire_cause)
+  else $error("meas_ctrl: ACQUIRE without a tagged trigger");
+
+  property p_idle_entry_cause;
+    @(posedge clk) disable iff (!rst_n) state != IDLE ##1 state == IDLE |->
+      soft_reset || abort || meas_done;
+  endproperty
+  a_idle_entry_cause :
+  assert property (p_idle_entry_cause)
+  else $error("meas_ctrl: returned to IDLE without soft reset, abort or completion");
+
+  property p_rearm_cause;
+    @(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 state == ARMED |->
+      arm && meas_done && $past(
+        cfg_auto_rearm
+    );
+  endproperty
+  a_rearm_cause :
+  assert property (p_rearm_cause)
+  else $error("meas_ctrl: re-armed without auto re-arm and completion");
+
+  property p_soft_reset_to_idle;
+    @(posedge clk) disable iff (!rst_n) cmd_soft_reset |=> state == IDLE && soft_reset;
+  endproperty
+  a_soft_reset_to_idle :
+  assert property (p_soft_reset_to_idle)
+  else $error("meas_ctrl: soft reset command did not return to IDLE with a pulse");
+
+  property p_abort_to_idle;
+    @(posedge clk) disable iff (!rst_n) cmd_abort && !cmd_soft_reset && state != IDLE |=>
+      state == IDLE && abort;
+  endproperty
+  a_abort_to_idle :
+  assert property (p_abort_to_idle)
+  else $error("meas_ctrl: abort command while armed did not return to IDLE");
+
+  // Outputs derived from the state
+  property p_trig_enable;
+    @(posedge clk) disable iff (!rst_n) trig_enable == (state == WAIT_TRIG);
+  endproperty
+  a_trig_enable :
+  assert property (p_trig_enable)
+  else $error("meas_ctrl: trig_enable outside WAIT_TRIG or missing in it");
+
+  property p_armed;
+    @(posedge clk) disable iff (!rst_n) armed == (state != IDLE);
+  endproperty
+  a_armed :
+  assert property (p_armed)
+  else $error("meas_ctrl: armed differs from state != IDLE");
+
+  property p_sw_trig_only_armed;
+    @(posedge clk) disable iff (!rst_n) sw_trig_req |-> state != IDLE;
+  endproperty
+  a_sw_trig_only_armed :
+  assert property (p_sw_trig_only_armed)
+  else $error("meas_ctrl: software trigger pending in IDLE");
+
+  // Pulses: one clock each, and each with its state
+  property p_arm_pulse;
+    @(posedge clk) disable iff (!rst_n) arm |-> state == ARMED ##1 !arm;
+  endproperty
+  a_arm_pulse :
+  assert property (p_arm_pulse)
+  else $error("meas_ctrl: arm pulse longer than one clock or outside ARMED");
+
+  property p_abort_pulse;
+    @(posedge clk) disable iff (!rst_n) abort |-> state == IDLE && $past(
+        state != IDLE
+    ) ##1 !abort;
+  endproperty
+  a_abort_pulse :
+  assert property (p_abort_pulse)
+  else $error("meas_ctrl: abort pulse longer than one clock or not from an armed state");
+
+  // The commands are one-clock pulses from apb_regs; soft_reset is their registered copy.
+  property p_cmd_pulses;
+    @(posedge clk) disable iff (!rst_n) (cmd_arm || cmd_abort || cmd_soft_reset) |=>
+      !(cmd_arm || cmd_abort || cmd_soft_reset);
+  endproperty
+  a_cmd_pulses :
+  assert property (p_cmd_pulses)
+  else $error("meas_ctrl: command input longer than one clock");
+
+  property p_soft_reset_registered;
+    @(posedge clk) disable iff (!rst_n) soft_reset |-> $past(
+        cmd_soft_reset
+    ) ##1 !soft_reset;
+  endproperty
+  a_soft_reset_registered :
+  assert property (p_soft_reset_registered)
+  else $error("meas_ctrl: soft_reset not a one-clock registered copy of its command");
+
+  property p_meas_done_pulse;
+    @(posedge clk) disable iff (!rst_n) meas_done |-> $past(
+        state == ACQUIRE
+    ) ##1 !meas_done;
+  endproperty
+  a_meas_done_pulse :
+  assert property (p_meas_done_pulse)
+  else $error("meas_ctrl: meas_done longer than one clock or not from ACQUIRE");
+
+  property p_result_set_cause;
+    @(posedge clk) disable iff (!rst_n) !result_valid ##1 result_valid |-> $past(
+        win_done
+    );
+  endproperty
+  a_result_set_cause :
+  assert property (p_result_set_cause)
+  else $error("meas_ctrl: result_valid set without win_done");
+
+  // Cover points: every transition of the table, including the re-arm and each abort.
+  c_arm :
+  cover property (@(posedge clk) disable iff (!rst_n) state == IDLE ##1 state == ARMED);
+  c_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ARMED ##1 state == WAIT_TRIG);
+  c_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) state == WAIT_TRIG ##1 state == ACQUIRE);
+  c_finish :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 state == IDLE && meas_done);
+  c_rearm :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 state == ARMED);
+  c_abort_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ARMED ##1 abort);
+  c_abort_wait_trig :
+  cover property (@(posedge clk) disable iff (!rst_n) state == WAIT_TRIG ##1 abort);
+  c_abort_acquire :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 abort);
+  c_soft_reset_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) state != IDLE ##1 soft_reset);
+
+endmodule
