@@ -10,7 +10,9 @@ fields and reset values are also in ``rtl/loran_delay_defs.vh``.
 Access types: RW read-write; RO read-only; W1C write one to clear; SC write one to act,
 self-clearing, reads 0. Bits not listed read 0 and are ignored on write. PSTRB is honoured
 per byte lane: a write merges ``PWDATA`` into the lanes whose strobe is set, and the value
-checks below apply to the merged value. A command bit acts only when its lane's strobe is
+checks below apply to the merged value. The range checks of PRETRIG, WINDOW, BUF_INDEX and
+CORR_INDEX apply to the whole 32-bit merged value, so a write with any bit set above the
+field is refused. A command bit acts only when its lane's strobe is
 set. PPROT is ignored. Reads ignore PSTRB.
 
 1. Map
@@ -33,7 +35,8 @@ offset  name          access  reset         notes
 0x02C   PEAK_PREV     RO      0             R[lag-1], 0 at lag -146
 0x030   PEAK_NEXT     RO      0             R[lag+1], 0 at lag +146
 0x034   TRIG_TIME     RO      0             sample number n of the trigger sample
-0x038   SAMPLE_COUNT  RO      0             tagged samples since hard reset, wraps at 2^32
+0x038   SAMPLE_COUNT  RO      0             tagged samples since hard reset (n + 1 after
+                                            sample n), wraps at 2^32
 0x03C   LIVE          RO      0             latest samples and baselines
 0x040   BUF_INDEX     RW      0x00000000    bits 10:0, record index of the next BUF_DATA read
 0x044   BUF_DATA      RO      --            record pair at BUF_INDEX; BUF_INDEX += 1
@@ -164,7 +167,8 @@ Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA rea
 4. Result overrun
 =================
 
-A result is *unread* from the clock ``peak`` updates it until RESULT_LAG is read. A new
+A result is *unread* from the clock ``peak`` updates it until RESULT_LAG is read or a soft
+reset. A new
 result while the previous one is unread sets STATUS.RESULT_OVERRUN. This matters with
 AUTO_REARM, where the next measurement starts as soon as one ends.
 

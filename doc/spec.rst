@@ -1,6 +1,6 @@
-=============================================
+===============================================
 loran_delay: two-microphone acoustic delay core
-=============================================
+===============================================
 
 .. contents::
    :local:
@@ -160,7 +160,8 @@ SAMPLE_PHASE.
 3.3 Sample conversion and errors
 --------------------------------
 
-The 12-bit offset-binary code is cut to bits 11..4 and its MSB inverted:
+The 12-bit offset-binary code is cut to bits 11..4 (bits 3..0 are taken and dropped) and
+its MSB inverted:
 ``x = {~code[11], code[10:4]}``, read as two's complement. 0x000 maps to -128, 0x800 to 0,
 0xFFF to +127.
 
@@ -201,7 +202,8 @@ hard reset, never skipped, never early or late. ``trig`` forwards it exactly
 TRIG_LATENCY = 2 clocks later with the trigger tag; this **tagged stream** (``valid``, ``x0``,
 ``x1``, ``err``, ``trig``, ``first``) is what ``capbuf``, ``corr``, ``meas_ctrl`` and
 ``apb_regs`` all see, on the same clock. Nothing downstream ever stalls it.
-Every unit downstream of ``adc_if`` finishes its work on one sample well inside the period;
+The fields ``x0``, ``x1``, ``err``, ``trig`` and ``first`` mean something only with
+``valid``. Every unit downstream of ``adc_if`` finishes its work on one sample well inside the period;
 each accepts the stream at any spacing of 400 clocks or more (unit benches use a shorter
 spacing than SAMPLE_DIV to run faster).
 
@@ -266,6 +268,14 @@ trigger sample; both bits are set when both channels cross on the same sample, a
 for a software trigger with no crossing. On the trigger sample the tagged stream carries
 ``trig = 1`` and the mask; ``trig_out`` is high for that one clock.
 
+Stage 1 (the clock ``s_valid`` is high) forms ``diff`` and ``dev`` and captures the
+configuration and every firing condition; stage 2 compares (``dev >= K * 256`` is
+``dev[15:8] >= K``), updates ``base`` and ``active``, and decides the trigger. ``base0``,
+``base1`` and ``active`` show a sample's update from the clock its ``m_valid`` is high. A soft
+reset on a sample's entry clock or the clock after drops that sample's baseline update and
+trigger; the sample is still forwarded, untagged. An arm on the clock a fire is decided
+clears the fired flag; that fire belongs to the previous arm.
+
 5.3 Ports
 ---------
 
@@ -311,7 +321,10 @@ reach ``start``: no overrun.
 Record index i (0..2047) reads address ``(start + i) mod 2048``, so index PRETRIG is always
 sample T and the host never sees the wrap: index i holds sample T - PRETRIG + i.
 
-ABORT and soft reset stop the writes and clear ``rec_valid``; ARM clears it too.
+The first pair written is the first tagged sample after the clock of the ``arm`` pulse.
+ABORT and soft reset stop the writes and clear ``rec_valid`` from the clock of their pulse;
+ARM clears it too. Readback data and ``rd_valid`` follow ``rd_req`` by exactly 2 clocks;
+``rd_index`` is sampled with ``rd_req``.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning
@@ -358,7 +371,8 @@ pointer, whether or not a measurement runs. Sweep j (j = 0..W-1) runs in the per
 sample n = T + j and covers m = n - 146: it needs x0[n-146] and x1[n-292 .. n]. The history
 is **primed** once 292 samples have been written since the hard or soft reset; ``primed``
 stays high until the next reset, and the trigger is not enabled before it, so sample T always
-has its 292 predecessors in the history.
+has its 292 predecessors in the history. A sample on the clock of a soft reset is written but
+not counted; ``s_trig`` while ``primed`` is low is ignored.
 
 7.3 Sweep and accumulators
 --------------------------
@@ -378,11 +392,24 @@ thing per clock.
    odd             rd 1          rd 3   wr 1   rd 5     (L = 3 in this picture)
 
 Sweep 0 writes the product without reading (no clearing pass); sweep W-1 also streams each
-final value to ``peak`` as it is written. After the last write-back of sweep W-1 the window
-is done (``win_done`` pulse, one clock); the 293 values stay in the banks until the next
-window starts.
+final value to ``peak`` as it is written. On the clock after the write-back of kk = 292 of
+sweep W-1 the window is done (``win_done`` pulse, one clock); the 293 values stay in the
+banks until the next window starts. ``busy`` rises the clock after the trigger sample and
+falls with ``win_done``.
 
-**Width.** |x0 x1| <= 128 x 128 = 2^14, so |R| <= 2^24 at W = 1024, and +2^24 (both
+An ``abort`` or ``soft_reset`` on clock t masks ``m_pk_*`` and ``win_done`` on clock t and
+stops the window; accesses already on a port complete, none follow, and no ``win_done``
+comes. The next window's sweep 0 overwrites all 293 accumulators, so nothing of the stopped
+window survives. A WINDOW outside 1..1024 cannot reach ``corr`` (the register refuses it);
+should one arrive, it runs ((W-1) mod 1024) + 1 sweeps, so overflow stays impossible.
+
+The pipeline of lag kk, clock 0 being the strobe: 1 history write; 2 read of x0[n-146];
+3 + kk read of x1; 4 + kk history data out and bank read of kk; 5 + kk x1 and bank word
+registered; 6 + kk product and 26-bit add; 7 + kk write-back. The bank read of kk and the
+write-back of kk - 3 share a clock (L = 3). The first write-back comes 7 clocks after the
+strobe; ``win_done`` at clock 300.
+
+**Width.** ``|x0 x1| <= 128 x 128 = 2^14``, so ``|R| <= 2^24`` at W = 1024, and +2^24 (both
 inputs -128 throughout) needs 26 signed bits. Overflow is impossible and asserted against in
 the checker.
 
@@ -420,7 +447,7 @@ acc_wr_valid       out  1      an accumulator write-back on this clock (for chec
 acc_wr_index       out  9      its kk
 rd_req             in   1      readback request; only when not ``busy``
 rd_index           in   9      kk
-rd_valid           out  1      1 to 3 clocks after ``rd_req``
+rd_valid           out  1      exactly 2 clocks after ``rd_req``
 rd_data            out  26     R[kk - 146], signed
 =================  ===  =====  ===========================================================
 
@@ -428,14 +455,16 @@ rd_data            out  26     R[kk - 146], signed
 ==================
 
 ``peak`` runs an argmax over the final-sweep stream, one lag a clock. A new lag k replaces
-the best so far when its value is greater, or when it is equal and |k| < |best|. Between +k
+the best so far when its value is greater, or when it is equal and ``|k| < |best|``. Between +k
 and -k of equal value -k, visited first, is kept. ``result_oor`` is set when the winner is
 k = -146 or +146; lag and value are still reported. ``result_prev`` and ``result_next`` are
 R[k-1] and R[k+1] of the winner, 0 where they fall outside -146..+146, for sub-sample
 interpolation by the host.
 
-The result outputs change only on the clock of ``done``, at most 4 clocks after
-``s_pk_last``, and hold until the next final sweep's ``done``. Soft reset clears them to 0.
+The result outputs change only on the clock of ``done`` (3 clocks after ``s_pk_last``; the
+bound is 4), and hold until the next final sweep's ``done``. Soft reset clears them to 0 and
+wins over a ``done`` on the same clock; a sweep whose first lag came before a soft reset
+gives no ``done``.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning
@@ -475,23 +504,29 @@ IDLE           ARM command                               ARMED (``arm`` pulse)
 ARMED          n_arm >= HOLDOFF, n_arm >= PRETRIG and    WAIT_TRIG
                ``primed``
 WAIT_TRIG      tagged sample with ``trig``               ACQUIRE
-ACQUIRE        ``win_done`` and ``rec_done`` both seen    IDLE, or ARMED with an
+ACQUIRE        ``win_done`` and ``rec_done`` both seen   IDLE, or ARMED with an
                (in either order)                         ``arm`` pulse if AUTO_REARM
 any but IDLE   ABORT command                             IDLE (``abort`` pulse)
 any            SOFT_RESET command                        IDLE (``soft_reset`` pulse)
 =============  ========================================  ==========================
 
-``n_arm`` counts tagged samples since the ``arm`` pulse (saturating at 65535); the
-condition is re-evaluated on every clock, so with HOLDOFF = PRETRIG = 0 and a primed history
-the trigger is enabled before a0. ``trig_enable = (state == WAIT_TRIG)``. ARM while armed is
-ignored; ABORT in IDLE is ignored. A software-trigger command while armed sets
-``sw_trig_req``, which stays until the trigger fires, ABORT or soft reset; in IDLE it is
-ignored.
+``n_arm`` counts the tagged samples after the clock of the ``arm`` pulse, the pairs that
+``capbuf`` writes from pointer 0 (saturating at 65535); the condition is re-evaluated on
+every clock, so with HOLDOFF = PRETRIG = 0 and a primed history the trigger is enabled before
+a0. ``trig_enable = (state == WAIT_TRIG)``. All outputs are registered: an input sampled at
+an edge shows in the state, pulses and flags in the cycle after it. SOFT_RESET takes priority
+over ABORT, and ABORT over the state table. ARM while armed is ignored; ABORT in IDLE is
+ignored. A software-trigger command in any armed state, ACQUIRE included, sets
+``sw_trig_req``; it serves the next enabled sample, which under AUTO_REARM may be in the next
+measurement. It clears when the trigger fires (unless a new request comes on that clock), on
+ABORT, soft reset and any return to IDLE; in IDLE the command is ignored.
 
 "Armed" (STATUS.ARMED, and the register rules) is every state but IDLE. An ARM write whose
 APB access completes at a phase up to SAMPLE_PHASE - 8 makes that period's sample a0; one
 that completes at SAMPLE_PHASE + 8 or later makes the next period's sample a0. Between the
-two it is one or the other.
+two it is one or the other. (The command reaches ``capbuf`` 2 clocks after the APB write
+completes and capture starts the clock after, so the design meets the first bound with 8
+clocks to spare.)
 
 ``result_valid`` is set by ``win_done`` and cleared by the ARM command, ABORT and soft
 reset; an automatic re-arm keeps it, so the host can read a result while the next

@@ -29,7 +29,7 @@ corr_random         random samples, random W, several windows: all 293 values bi
                     and printed
 corr_corners        W = 1, W = 1024, all inputs -128 (R = +2^24), a window started on the
                     first primed sample, abort in mid-window, soft reset and re-priming
-peak_directed       equal values at different |k| (smaller |k| wins), +k against -k (-k
+peak_directed       equal values at different ``|k|`` (smaller ``|k|`` wins), +k against -k (-k
                     wins), peaks at -146 and +146 (OUT_OF_RANGE), neighbours at the ends
 peak_random         random sweeps against a model, including many equal values
 trig_unit           baseline and detector bit for bit against a model; hysteresis; crossing,
@@ -98,15 +98,13 @@ apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the ac
 4. Measured targets
 ===================
 
-=========================================  ==========================  ======================
-target                                     measured by                 figure
-=========================================  ==========================  ======================
-start period exactly 1136 clocks, zero     ``make test``: adc_if_basic,  see README
-jitter across reset and re-arm             adc_if_errors, top_resets
-293 consecutive lag updates a sweep,       ``make test``: corr_random,   see README
-latency under 16 clocks                    top_impulse
-reported lag equals the model's in at      ``make test``: top_stats      see README
-least 95 % of noisy impulse pairs
-correlation values bit for bit on every    ``make test``: corr_random,   see README
-case                                       top_impulse, top_corners
-=========================================  ==========================  ======================
+The targets are the requirements' figures; the README lists the measured figure next to each.
+
+- **Start period** exactly 1136 clocks, zero jitter across reset and re-arm: measured by
+  ``make test`` in adc_if_basic, adc_if_errors and top_resets.
+- **Sweep**: 293 consecutive lag updates a sweep, latency under 16 clocks: measured by
+  ``make test`` in corr_random, corr_corners and top_impulse.
+- **Lag agreement**: the reported lag equals the model's in at least 95 % of the fixed-seed
+  noisy impulse pairs, misses printed: measured by ``make test`` in top_stats.
+- **Correlation values** bit for bit on every case: checked by ``make test`` in corr_random,
+  corr_corners, top_impulse, top_corners and top_stats.
