@@ -1,6 +1,8 @@
 // Binds the APB4 protocol checker to every apb_regs instance.
+`include "loran_delay_defs.vh"
+
 bind apb_regs apb_slave_chk #(
-    .WAIT_MAX(3)
+    .WAIT_MAX(`LD_READ_WAIT_MAX)
 ) u_apb_slave_chk (
     .clk    (clk),
     .rst_n  (rst_n),

@@ -61,7 +61,7 @@ module apb_slave_chk #(
   else $error("APB: PSLVERR outside a completing access phase");
 
   property p_bounded_wait;
-    @(posedge clk) disable iff (!rst_n) access_wait [* (WAIT_MAX + 1)] |-> 1'b0;
+    @(posedge clk) disable iff (!rst_n) access_wait [* WAIT_MAX] |=> !access_wait;
   endproperty
   a_bounded_wait :
   assert property (p_bounded_wait)
