@@ -12,7 +12,7 @@ self-clearing, reads 0. Bits not listed read 0 and are ignored on write. PSTRB i
 per byte lane: a write merges ``PWDATA`` into the lanes whose strobe is set, and the value
 checks below apply to the merged value. The range checks of PRETRIG, WINDOW, BUF_INDEX and
 CORR_INDEX apply to the whole 32-bit merged value, so a write with any bit set above the
-field is refused. A command bit acts only when its lane's strobe is
+field is refused. THRESH checks only LEVEL and HYST; its bits 31:20 are ignored. A command bit acts only when its lane's strobe is
 set. PPROT is ignored. Reads ignore PSTRB.
 
 1. Map
@@ -75,7 +75,7 @@ bit    field            access  meaning
 =====  ===============  ======  =====================================================
 1:0    STATE            RO      IDLE 0, ARMED 1, WAIT_TRIG 2, ACQUIRE 3
 2      ARMED            RO      STATE is not IDLE
-3      TRIGGERED        RO      the trigger fired since the last ARM command
+3      TRIGGERED        RO      the trigger fired since the last accepted ARM command
 5:4    FIRST_CH         RO      first-channel mask of the last trigger
 6      RESULT_VALID     RO      a result is held (set at window done; cleared by the
                                 ARM command, ABORT and soft reset; kept by auto re-arm)
@@ -159,7 +159,9 @@ CORR_DATA read while armed or with no valid result       PSLVERR, PRDATA 0, inde
 =======================================================  =======================================
 
 "Armed" is STATUS.ARMED, and counts from the clock after the ARM write completes: a
-locked-register write that follows an ARM write back to back is refused.
+locked-register write that follows an ARM write back to back is refused. Likewise BUF_DATA
+and CORR_DATA reads are refused from the clock after a SOFT_RESET write completes (there is
+no record and no result from then on).
 
 Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA reads insert
 1 to 3 wait states while ``apb_regs`` fetches the word from ``capbuf`` or ``corr``.
@@ -168,7 +170,9 @@ Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA rea
 =================
 
 A result is *unread* from the clock ``peak`` updates it until RESULT_LAG is read or a soft
-reset. A new
+reset. A read returns the values held at the clock of its setup phase: a RESULT_LAG read
+that completes on the clock ``peak`` updates returns the old result, which counts as read,
+and the new one stays unread. A new
 result while the previous one is unread sets STATUS.RESULT_OVERRUN. This matters with
 AUTO_REARM, where the next measurement starts as soon as one ends.
 

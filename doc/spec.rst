@@ -85,7 +85,8 @@ sclk and the start lines are data outputs of flops, never clocks inside the bloc
 2.2 Parameters
 --------------
 
-The top level and the units take these parameters. Each unit checks its own at elaboration
+The top level takes SAMPLE_DIV and LEAD_BITS and passes them to ``adc_if``; the other
+parameters are the units' own, fixed by the RAM plan. Each unit checks its own at elaboration
 (a ``generate`` branch that instantiates an undefined module on an illegal value), so a
 parameter either works or the build fails.
 
@@ -640,6 +641,8 @@ peak results, RESULT_VALID, OOR        0                    0
 TRIGGERED, FIRST_CH, TRIG_TIME         0                    0
 configuration registers, CTRL fields   reset values         kept
 IRQ_ENABLE, IRQ_STATUS, sticky errors  0                    kept
+result unread state (for overrun)      cleared              cleared
+LIVE samples                           0                    kept
 SAMPLE_COUNT                           0                    kept
 BUF_INDEX, CORR_INDEX                  0                    kept
 =====================================  ===================  ===================
