@@ -14,13 +14,15 @@ RTL_FILES     := $(shell sed -e 's/\#.*//' rtl/rtl.f)
 MODEL_FILES   := $(wildcard tests/models/*.v)
 CHECKER_FILES := $(shell sed -e 's/\#.*//' checkers/checkers.f 2>/dev/null)
 HDL_FILES     := $(sort $(wildcard rtl/*.v rtl/*.vh checkers/*.sv tests/models/*.v \
-                   tests/common/*.sv tests/unit/*/*.sv tests/top/*.sv flow/*.v))
+                   tests/common/*.sv tests/unit/*/*.sv tests/top/*.sv flow/*.v \
+                   formal/*.sv formal/stubs/*.sv))
 
 # Tests whose failure is a listed known issue (README, "Known issues"): reported, not fatal.
 KNOWN_FAIL :=
 
 TESTS :=
 include $(sort $(wildcard tests/*/test.mk tests/unit/*/test.mk))
+include formal/formal.mk
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Itests/common \
@@ -31,7 +33,7 @@ FLOW_PHONY := synth pnr
 .PHONY: $(FLOW_PHONY) all lint lint-verilator lint-checkers lint-slang lint-format format \
         test elab clean lint-unit $(addprefix run-,$(TESTS))
 
-all: lint test elab
+all: lint test elab formal
 
 # ---------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on the design and on the checkers; Verible format check

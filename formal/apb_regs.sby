@@ -1,0 +1,17 @@
+# apb_regs: APB4 handshake (PSLVERR with PREADY in the access phase, at most 3 wait states,
+# PRDATA 0 on errors and writes) and no effect of a refused write.
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -Irtl rtl/apb_regs.v formal/apb_regs_formal.sv --top apb_regs_formal
+prep -top apb_regs_formal
+
+[files]
+rtl/loran_delay_defs.vh rtl/loran_delay_defs.vh
+rtl/apb_regs.v rtl/apb_regs.v
+formal/apb_regs_formal.sv formal/apb_regs_formal.sv

@@ -1,0 +1,25 @@
+# Formal proofs
+
+`make formal` runs every proof below with SymbiYosys, each in `build/formal/<name>/`, and
+ends with `formal: N proven, M failed`; `make formal-<name>` runs one. Only a closed proof
+counts: a failed, unknown, erroring or timed-out (300 s) proof fails the target.
+
+Each proof is a harness `<name>_formal.sv` around the unit, read by Yosys with `read_slang`.
+Properties are immediate assertions written from the specification against models and
+counters in the harness; the environment is constrained by assumptions taken from the
+specification only. Assertions named `l_*` are induction lemmas (the unit's state against
+the harness model); they are proven like the others. `stubs/` holds formal models of the
+SRAM macros, same name and ports, returning free data on every read and asserting that no
+access mixes a read and a write, that A_DLY is high and that BIST is off.
+
+| proof | unit | properties | environment | engine, depth | result |
+|---|---|---|---|---|---|
+| adc_if | adc_if, sync_2ff | start rises every SAMPLE_DIV clocks and is high 4; sclk half period 2 and its phase; one strobe a period, SAMPLE_PHASE after the start; bits taken at phases 9 + 4i, LEAD_BITS + 12 a frame; each sample equals the code sampled at the pins (or the repeat and error bit of a bad frame) | all inputs free, hard reset at any time | smtbmc yices, k-induction, depth 50 | proven at SAMPLE_DIV 1136, LEAD_BITS 4 (about 20 s) |
+| capbuf | capbuf, sram_1p_1024x16 | every write at the modelled pointer; none at the record start after the trigger sample (no overrun); exactly 2048 - PRETRIG writes from the trigger on, then capture stops, `rec_done`, `rec_valid`; record index i reads start + i | PRETRIG stable while capturing; ARM only while not capturing | smtbmc yices, k-induction, depth 4 | proven (about 3 s) |
+| trig | trig | at most one trigger per ARM (or soft reset); none for a sample that entered without `trig_enable`; every trigger has a cause on an enabled channel or the software request | samples at least 400 clocks apart; all else free | smtbmc yices, k-induction, depth 6 | proven (about 2 s) |
+| corr | corr, SRAM wrappers | in a window, each sample's sweep writes back lags 0..292 once each, in order, on consecutive clocks, the first under 16 clocks after the strobe, all before the next sample; `busy`, `win_done`, `primed` and the peak stream as modelled; lag kk written at kk / 2 of its parity bank; never two accesses to one bank on a clock | samples at least 400 clocks apart; WINDOW 1..1024; readback only while not busy | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| apb_regs | apb_regs | PSLVERR only with PREADY in an access phase; PREADY low only in an access; at most 3 wait states; PRDATA 0 on an error or a write; unmapped or unaligned addresses and WINDOW writes while armed or out of range are refused; a configuration register changes and a command issues only after an accepted write to it | APB4 master rules (setup then access, stable while waiting); readback answered once, 1 to 3 clocks after the request | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+
+The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
+(`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
+with the lemmas does.
