@@ -259,7 +259,9 @@ The trigger fires on sample *s* when all hold, all evaluated on the clock on whi
 ``trig``:
 
 - ``trig_enable`` from ``meas_ctrl`` is high (state WAIT_TRIG, section 8),
-- the trigger has not fired since the last ARM (fire once per arm),
+- the trigger has not fired since the last ARM or soft reset (fire once per arm); the
+  400-clock sample spacing of section 4 is what keeps a second sample from entering before
+  the flag of the first is set,
 - either ``rise`` on a channel whose CTRL.CH_EN bit is 1, or the software trigger request
   from ``meas_ctrl`` is pending.
 
@@ -322,7 +324,9 @@ reach ``start``: no overrun.
 Record index i (0..2047) reads address ``(start + i) mod 2048``, so index PRETRIG is always
 sample T and the host never sees the wrap: index i holds sample T - PRETRIG + i.
 
-The first pair written is the first tagged sample after the clock of the ``arm`` pulse.
+The first pair written is the first tagged sample after the clock of the ``arm`` pulse; a
+sample on the clock of an ABORT or soft-reset pulse is not written. ``meas_ctrl`` arms only
+from IDLE, so an ARM never arrives while capturing.
 ABORT and soft reset stop the writes and clear ``rec_valid`` from the clock of their pulse;
 ARM clears it too. Readback data and ``rd_valid`` follow ``rd_req`` by exactly 2 clocks;
 ``rd_index`` is sampled with ``rd_req``.

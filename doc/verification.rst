@@ -95,7 +95,28 @@ apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the ac
                     only with PREADY
 ==================  ==========================================================================
 
-4. Measured targets
+4. Formal proofs
+================
+
+``make formal`` proves, with SymbiYosys (k-induction, smtbmc with yices), the properties the
+requirements name; ``formal/README.md`` gives each harness, its environment and depth. The
+same properties are concurrent SVA in the bound checkers, run in every simulation.
+
+==========  ===================================================================
+proof       properties
+==========  ===================================================================
+adc_if      start period exactly SAMPLE_DIV and 4 clocks high; sclk; one strobe a
+            period at SAMPLE_PHASE; LEAD_BITS + 12 bits taken a frame
+capbuf      no write at the record start after the trigger (no pointer overrun);
+            exactly 2048 - PRETRIG post-trigger writes
+trig        at most one trigger per arm; none without ``trig_enable``
+corr        every lag written back exactly once per sample in a window, in order;
+            never a read and a write on one bank
+apb_regs    APB handshake: PSLVERR only with PREADY in the access phase, at most 3
+            wait states, PRDATA 0 on errors, refused writes have no effect
+==========  ===================================================================
+
+5. Measured targets
 ===================
 
 The targets are the requirements' figures; the README lists the measured figure next to each.
