@@ -26,7 +26,7 @@ include formal/formal.mk
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Itests/common \
-                       -j 2 --output-split 20000
+                       -j 2 --output-split 20000 -CFLAGS -O2
 SIM_RUN_FLAGS       := +verilator+rand+reset+2
 
 FLOW_PHONY := synth pnr
