@@ -153,7 +153,7 @@ module corr_chk #(
   property p_busy_fall;
     @(posedge clk) disable iff (!rst_n) $fell(
         busy
-    ) |-> (win_done || $past(
+    ) |-> (win_done || kill || $past(
         kill
     ));
   endproperty

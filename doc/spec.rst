@@ -276,8 +276,10 @@ configuration and every firing condition; stage 2 compares (``dev >= K * 256`` i
 ``dev[15:8] >= K``), updates ``base`` and ``active``, and decides the trigger. ``base0``,
 ``base1`` and ``active`` show a sample's update from the clock its ``m_valid`` is high. A soft
 reset on a sample's entry clock or the clock after drops that sample's baseline update and
-trigger; the sample is still forwarded, untagged. An arm on the clock a fire is decided
-clears the fired flag; that fire belongs to the previous arm.
+trigger; the sample is still forwarded, untagged. An ABORT pulse on either of those clocks
+drops the trigger only (the enable was sampled before the measurement ended; a tag emerging
+after the abort would start a window in IDLE). An arm on the clock a fire is decided clears
+the fired flag; that fire belongs to the previous arm.
 
 5.3 Ports
 ---------
@@ -287,6 +289,7 @@ port               dir  width  meaning
 =================  ===  =====  ===========================================================
 clk, rst_n         in   1
 soft_reset         in   1      pulse: baselines and detectors to 0, fired flag cleared
+abort              in   1      pulse from ``meas_ctrl``: drops a trigger in flight
 arm                in   1      pulse from ``meas_ctrl``: clears the fired flag
 cfg_level          in   8      THRESH.LEVEL
 cfg_hyst           in   8      THRESH.HYST
@@ -327,7 +330,8 @@ sample T and the host never sees the wrap: index i holds sample T - PRETRIG + i.
 The first pair written is the first tagged sample after the clock of the ``arm`` pulse; a
 sample on the clock of an ABORT or soft-reset pulse is not written. ``meas_ctrl`` arms only
 from IDLE, so an ARM never arrives while capturing.
-ABORT and soft reset stop the writes and clear ``rec_valid`` from the clock of their pulse;
+ABORT and soft reset stop the writes and clear ``rec_valid`` from the clock of their pulse,
+and mask a ``rec_done`` on that clock;
 ARM clears it too. Readback data and ``rd_valid`` follow ``rd_req`` by exactly 2 clocks;
 ``rd_index`` is sampled with ``rd_req``.
 
@@ -469,13 +473,16 @@ interpolation by the host.
 The result outputs change only on the clock of ``done`` (3 clocks after ``s_pk_last``; the
 bound is 4), and hold until the next final sweep's ``done``. Soft reset clears them to 0 and
 wins over a ``done`` on the same clock; a sweep whose first lag came before a soft reset
-gives no ``done``.
+gives no ``done``. An ABORT pulse drops a sweep still in the pipeline (the correlator's last
+lag leaves up to 3 clocks before ``done``) and keeps the published results, so a stopped
+window never reaches the registers.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning
 =================  ===  =====  ===========================================================
 clk, rst_n         in   1
 soft_reset         in   1
+abort              in   1      pulse from ``meas_ctrl``: drops a sweep in flight
 s_pk_valid         in   1      from ``corr``
 s_pk_index         in   9
 s_pk_value         in   26
@@ -533,12 +540,13 @@ two it is one or the other. (The command reaches ``capbuf`` 2 clocks after the A
 completes and capture starts the clock after, so the design meets the first bound with 8
 clocks to spare.)
 
-``result_valid`` is set by ``win_done`` and cleared by the ARM command, ABORT and soft
-reset; an automatic re-arm keeps it, so the host can read a result while the next
+``result_valid`` is set by ``win_done`` in ACQUIRE and cleared by the ARM command, ABORT
+and soft reset; an automatic re-arm keeps it, so the host can read a result while the next
 measurement runs. (Result overrun is flagged by ``apb_regs``, section 10.)
 
 A SOFT_RESET command reaches ``adc_if``, ``trig``, ``capbuf``, ``corr`` and ``peak`` as a
-one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes.
+one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes. The
+``abort`` pulse reaches ``trig``, ``capbuf``, ``corr`` and ``peak``.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning
@@ -558,7 +566,7 @@ win_done           in   1      from ``corr``
 rec_done           in   1      from ``capbuf``
 soft_reset         out  1      pulse to the datapath
 arm                out  1      pulse to ``trig`` and ``capbuf``
-abort              out  1      pulse to ``capbuf`` and ``corr``
+abort              out  1      pulse to ``trig``, ``capbuf``, ``corr`` and ``peak``
 trig_enable        out  1      to ``trig``
 sw_trig_req        out  1      to ``trig``
 state              out  2      IDLE 0, ARMED 1, WAIT_TRIG 2, ACQUIRE 3

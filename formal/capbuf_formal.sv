@@ -157,7 +157,8 @@ module capbuf_formal (
       // Exactly 2048 - PRETRIG writes from the trigger sample on, then the capture stops.
       a_post_bound : assert (!post_wr || post_reg < post_target);
       a_capturing : assert (capturing == capt_reg);
-      a_rec_done : assert (rec_done == done_reg);
+      // A record-complete event is masked by an abort or soft reset on its clock.
+      a_rec_done : assert (rec_done == (done_reg && !stop));
       a_rec_valid : assert (rec_valid == (valid_reg && !stop));
       a_done_count : assert (!done_reg || post_reg == DEPTH - pretrig_reg);
       // With the trigger enabled only after PRETRIG writes since ARM (as meas_ctrl does), all

@@ -182,7 +182,8 @@ module capbuf #(
   wire [15:0] rd_word = rd_bank_reg ? rdata_hi : rdata_lo;
 
   assign capturing = capturing_reg;
-  assign rec_done  = rec_done_reg;
+  // Likewise no record-complete event for a record the same pulse discards.
+  assign rec_done  = rec_done_reg & ~stop;
   // The record is gone from the clock of the abort or soft-reset pulse, the clock on which
   // meas_ctrl already reports IDLE, so a record-ready status never flickers after an abort.
   assign rec_valid = rec_valid_reg & ~stop;

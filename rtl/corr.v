@@ -4,10 +4,10 @@
 `include "loran_delay_defs.vh"
 
 module corr #(
-    parameter MAX_LAG    = `LD_MAX_LAG,
-    parameter HIST_DEPTH = `LD_HIST_DEPTH,
-    parameter WINDOW_MAX = `LD_WINDOW_MAX,
-    parameter ACC_WIDTH  = `LD_ACC_WIDTH
+    parameter integer MAX_LAG    = `LD_MAX_LAG,
+    parameter integer HIST_DEPTH = `LD_HIST_DEPTH,
+    parameter integer WINDOW_MAX = `LD_WINDOW_MAX,
+    parameter integer ACC_WIDTH  = `LD_ACC_WIDTH
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -40,16 +40,16 @@ module corr #(
   // The RAM plan (one 512x16 history, two 256x32 banks, 26-bit accumulators) is sized for
   // these values only; anything else must fail the build rather than misbehave.
   generate
-    if (MAX_LAG != `LD_MAX_LAG) begin : g_bad_max_lag
+    if (MAX_LAG != `LD_MAX_LAG) begin : gen_bad_max_lag
       corr_illegal_max_lag u_illegal ();
     end
-    if (HIST_DEPTH != `LD_HIST_DEPTH) begin : g_bad_hist_depth
+    if (HIST_DEPTH != `LD_HIST_DEPTH) begin : gen_bad_hist_depth
       corr_illegal_hist_depth u_illegal ();
     end
-    if (WINDOW_MAX != `LD_WINDOW_MAX) begin : g_bad_window_max
+    if (WINDOW_MAX != `LD_WINDOW_MAX) begin : gen_bad_window_max
       corr_illegal_window_max u_illegal ();
     end
-    if (ACC_WIDTH != `LD_ACC_WIDTH) begin : g_bad_acc_width
+    if (ACC_WIDTH != `LD_ACC_WIDTH) begin : gen_bad_acc_width
       corr_illegal_acc_width u_illegal ();
     end
   endgenerate
@@ -63,11 +63,12 @@ module corr #(
   localparam SWEEP_W = 10;
   localparam PRIME_W = 9;
 
-  localparam [LAG_W-1:0] LAST_LAG = 2 * MAX_LAG;
+  localparam integer LAST_LAG_INT = 2 * MAX_LAG;
+  localparam [LAG_W-1:0] LAST_LAG = LAST_LAG_INT[LAG_W-1:0];
   localparam [PRIME_W-1:0] PRIME_SAMPLES = `LD_PRIME_SAMPLES;
   // History offsets from the newest sample n: x0[n - MAX_LAG], then x1[n - 2 MAX_LAG] upwards.
-  localparam [HIST_AW-1:0] X0_BACK = MAX_LAG;
-  localparam [HIST_AW-1:0] X1_FROM_X0 = MAX_LAG;
+  localparam [HIST_AW-1:0] X0_BACK = MAX_LAG[HIST_AW-1:0];
+  localparam [HIST_AW-1:0] X1_FROM_X0 = MAX_LAG[HIST_AW-1:0];
 
   // History port sequence of one sample period; each state names what the port does in it.
   localparam [1:0] SEQ_IDLE = 2'd0;
@@ -407,8 +408,9 @@ module corr #(
     1'b0, even_rdata[BANK_DW-1:ACC_WIDTH], odd_rdata[BANK_DW-1:ACC_WIDTH], cfg_window[10]
   };
 
-  // An abort or soft reset also masks the final-sweep stream and win_done on its own clock,
-  // so a stopped window never completes at peak or meas_ctrl, even on its last write-back.
+  // An abort or soft reset also masks the final-sweep stream and win_done on its own clock;
+  // peak drops a sweep still in its pipeline on the same pulse, so a stopped window never
+  // completes at peak or meas_ctrl, even on its last write-back.
   assign primed       = primed_reg;
   assign busy         = busy_reg;
   assign win_done     = win_done_reg & ~kill;

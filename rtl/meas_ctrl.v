@@ -157,11 +157,12 @@ module meas_ctrl (
     else if (tagged_trigger) sw_trig_req_next = 1'b0;
   end
 
-  // Cleared by an accepted ARM command (not by the automatic re-arm), ABORT and soft reset.
+  // Cleared by an accepted ARM command (not by the automatic re-arm), ABORT and soft reset;
+  // set only by the window of the running measurement.
   always @* begin
     result_valid_next = result_valid_reg;
     if (do_soft_reset || do_abort || do_arm) result_valid_next = 1'b0;
-    else if (win_done) result_valid_next = 1'b1;
+    else if (win_done && is_acquire) result_valid_next = 1'b1;
   end
 
   always @(posedge clk) begin

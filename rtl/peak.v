@@ -9,6 +9,10 @@ module peak #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire        soft_reset,
+    // The port name is the specification's; Verilator only renames it in its C++ model.
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire        abort,
+    /* verilator lint_on SYMRSVDWORD */
     input  wire        s_pk_valid,
     input  wire [ 8:0] s_pk_index,
     input  wire [25:0] s_pk_value,
@@ -35,6 +39,9 @@ module peak #(
 
   // Pipeline: stage 1 registers the stream with the lag, its magnitude and the value of the
   // lag before it; stage 2 compares against the best so far; stage 3 publishes the results.
+  // An abort drops a sweep still in the pipeline (the correlator's last lag leaves it up to
+  // three clocks before done) and keeps the published results; a soft reset also clears them.
+  wire                   drop = soft_reset | abort;
   reg                    in_valid_reg;
   reg                    in_first_reg;
   reg                    in_last_reg;
@@ -89,7 +96,7 @@ module peak #(
   assign in_last_next = s_pk_valid && s_pk_last;
 
   always @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || drop) begin
       in_valid_reg <= 1'b0;
       in_first_reg <= 1'b0;
       in_last_reg  <= 1'b0;
@@ -149,7 +156,7 @@ module peak #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || drop) begin
       sweep_active_reg <= 1'b0;
       next_pending_reg <= 1'b0;
       sweep_end_reg    <= 1'b0;
@@ -178,6 +185,8 @@ module peak #(
       result_prev_reg  <= {VALUE_WIDTH{1'b0}};
       result_next_reg  <= {VALUE_WIDTH{1'b0}};
       result_oor_reg   <= 1'b0;
+    end else if (abort) begin
+      done_reg <= 1'b0;
     end else begin
       done_reg <= sweep_end_reg;
       if (sweep_end_reg) begin

@@ -1,4 +1,5 @@
-// One-port 1024x16 SRAM wrapper (capture record half) around the IHP SG13G2 macro RM_IHPSG13_1P_1024x16_c2_bm_bist.
+// One-port 1024x16 SRAM wrapper (capture record half) around the IHP SG13G2 macro
+// RM_IHPSG13_1P_1024x16_c2_bm_bist.
 // A read's data appears on rdata in the cycle after the request and holds until the next read.
 module sram_1p_1024x16 (
     input  wire        clk,

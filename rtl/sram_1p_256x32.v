@@ -1,4 +1,5 @@
-// One-port 256x32 SRAM wrapper (correlator accumulator bank) around the IHP SG13G2 macro RM_IHPSG13_1P_256x32_c2_bm_bist.
+// One-port 256x32 SRAM wrapper (correlator accumulator bank) around the IHP SG13G2 macro
+// RM_IHPSG13_1P_256x32_c2_bm_bist.
 // A read's data appears on rdata in the cycle after the request and holds until the next read.
 module sram_1p_256x32 (
     input  wire        clk,

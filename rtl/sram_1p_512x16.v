@@ -1,4 +1,5 @@
-// One-port 512x16 SRAM wrapper (correlator sample history) around the IHP SG13G2 macro RM_IHPSG13_1P_512x16_c2_bm_bist.
+// One-port 512x16 SRAM wrapper (correlator sample history) around the IHP SG13G2 macro
+// RM_IHPSG13_1P_512x16_c2_bm_bist.
 // A read's data appears on rdata in the cycle after the request and holds until the next read.
 module sram_1p_512x16 (
     input  wire        clk,

@@ -8,6 +8,10 @@ module trig (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        soft_reset,
+    // The port name is the specification's; Verilator only renames it in its C++ model.
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire        abort,
+    /* verilator lint_on SYMRSVDWORD */
     input  wire        arm,
     input  wire [ 7:0] cfg_level,
     input  wire [ 7:0] cfg_hyst,
@@ -40,6 +44,8 @@ module trig (
   //
   // A soft reset on the entry clock or the clock after drops the sample's baseline update
   // and its trigger: the sample is still forwarded, with no tag, and the state restarts at 0.
+  // An abort on either clock drops the trigger only: the enable was sampled before the
+  // measurement ended, and a tag emerging after the abort would start a window in IDLE.
 
   // Persistent state
   reg  [15:0] base0_reg;
@@ -100,7 +106,7 @@ module trig (
 
   always @* begin
     st1_update_next = s_valid & ~soft_reset;
-    st1_allow_next  = trig_enable & ~fired_reg & ~soft_reset;
+    st1_allow_next  = trig_enable & ~fired_reg & ~soft_reset & ~abort;
     st1_sw_next     = sw_trig_req;
   end
 
@@ -155,7 +161,7 @@ module trig (
 
   wire        update = st1_update_reg & ~soft_reset;
   wire [ 1:0] first_mask = rise & st1_ch_en_reg;
-  wire        fire = update & st1_allow_reg & ((|first_mask) | st1_sw_reg);
+  wire        fire = update & st1_allow_reg & ~abort & ((|first_mask) | st1_sw_reg);
 
   // The top two bits of the moved baseline equal bit 15 (no overflow, see above).
   wire        unused_moved_bits = &{1'b0, moved0[17:16], moved1[17:16]};

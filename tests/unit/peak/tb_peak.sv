@@ -41,6 +41,7 @@ module tb_peak;
       .clk         (clk),
       .rst_n       (rst_n),
       .soft_reset  (soft_reset),
+      .abort       (1'b0),
       .s_pk_valid  (s_pk_valid),
       .s_pk_index  (s_pk_index),
       .s_pk_value  (s_pk_value),

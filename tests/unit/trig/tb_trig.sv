@@ -43,6 +43,7 @@ module tb_trig;
       .clk        (clk),
       .rst_n      (rst_n),
       .soft_reset (soft_reset),
+      .abort      (1'b0),
       .arm        (arm),
       .cfg_level  (cfg_level),
       .cfg_hyst   (cfg_hyst),
