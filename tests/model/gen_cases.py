@@ -1,0 +1,491 @@
+#!/usr/bin/env python3
+"""Stimulus for the top-level tests: 12-bit waveforms and test plans in tests/cases.
+
+Each test gets <test>.hex (one token per sample, {code1, code0}, 24 bits) and <test>.plan
+(the bench's operations in time order). Fixed seeds; run from the repository root:
+    python3 tests/model/gen_cases.py
+"""
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import loran_model as lm  # noqa: E402
+
+CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cases")
+HEADER = ("made by tests/model/gen_cases.py (fixed seeds); remake with "
+          "python3 tests/model/gen_cases.py")
+IRQ_RESULT_RECORD = lm.IRQ_RESULT | lm.IRQ_RECORD
+
+
+def thresh(level, hyst, shift):
+    return level | (hyst << 8) | (shift << 16)
+
+
+def to_codes(values):
+    """Sample values in 8-bit LSBs to 12-bit offset-binary codes, clipped at full scale."""
+    return np.clip(np.round(2048 + 16 * np.asarray(values)), 0, 4095).astype(np.int64)
+
+
+def burst(amplitude, tau, freq, length=None):
+    """A decaying tone burst whose first sample is its largest."""
+    if length is None:
+        length = int(6 * tau) + 1
+    t = np.arange(length)
+    return amplitude * np.exp(-t / tau) * np.cos(2 * np.pi * freq * t)
+
+
+class Builder:
+    """Grows one test: segments of waveform between hard resets and the plan over them."""
+
+    def __init__(self, name, seed, mode="directed"):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.ops = [["mode", mode]]
+        self.done_tokens = []
+        self.new_segment(None)
+        self.case_id = 0
+        self.results = []
+
+    # ---- waveform --------------------------------------------------------------------
+    def new_segment(self, reset_op):
+        self.segment_offset = sum(len(t) for t in self.done_tokens)
+        self.v0 = np.zeros(0)
+        self.v1 = np.zeros(0)
+        if reset_op is None:
+            self.ops.append(["segment", str(self.segment_offset), "0"])
+        else:
+            self.ops.append(reset_op + [str(self.segment_offset), "0"])
+        self.segment_op = self.ops[-1]
+        self.prime_start = 0
+        self.free_at = 0
+
+    def length(self):
+        return len(self.v0)
+
+    def extend_to(self, count, sigma0=2.0, sigma1=None):
+        if sigma1 is None:
+            sigma1 = sigma0
+        extra = count - self.length()
+        if extra > 0:
+            self.v0 = np.concatenate([self.v0, self.rng.normal(0, sigma0, extra)])
+            self.v1 = np.concatenate([self.v1, self.rng.normal(0, sigma1, extra)])
+
+    def add(self, channel, start, values):
+        self.extend_to(start + len(values))
+        target = self.v0 if channel == 0 else self.v1
+        target[start:start + len(values)] += values
+
+    def put(self, channel, start, values):
+        self.extend_to(start + len(values))
+        target = self.v0 if channel == 0 else self.v1
+        target[start:start + len(values)] = values
+
+    def trim(self, count):
+        self.v0 = self.v0[:count]
+        self.v1 = self.v1[:count]
+
+    def segment_tokens(self):
+        return (to_codes(self.v1) << 12) | to_codes(self.v0)
+
+    def all_tokens(self):
+        return np.concatenate(self.done_tokens + [self.segment_tokens()])
+
+    def close_segment(self):
+        self.segment_op[-1] = str(self.length())
+        self.done_tokens.append(self.segment_tokens())
+
+    def run_model(self):
+        self.segment_op[-1] = str(self.length())
+        return lm.run_model(self.ops, self.all_tokens())
+
+    # ---- plan ------------------------------------------------------------------------
+    def op(self, *fields):
+        self.ops.append([str(f) for f in fields])
+
+    def config(self, n, level_hyst_shift=(32, 8, 4), holdoff=0, pretrig=256, window=1024,
+               ch_en=3, irq_enable=IRQ_RESULT_RECORD):
+        self.extend_to(n + 1)
+        self.op("config", n, hex(thresh(*level_hyst_shift)), holdoff, pretrig, window,
+                hex(ch_en << 8), hex(irq_enable))
+        self.cfg = dict(holdoff=holdoff, pretrig=pretrig, window=window)
+
+    def enable_sample(self, a0):
+        return max(a0 + max(self.cfg["holdoff"], self.cfg["pretrig"]),
+                   self.prime_start + lm.PRIME_SAMPLES)
+
+    def measure(self, delay, dump=0, tail=None):
+        """Close a measurement: run the model to find its end, trim the waveform after it."""
+        case_id = self.case_id
+        self.case_id += 1
+        self.op("measure", case_id, delay, dump)
+        if tail:
+            self.extend_to(self.length() + tail)
+        result = self.run_model().results[-1]
+        end = result["end"]
+        self.extend_to(end + lm.READBACK_PERIODS + 4)
+        self.trim(end + lm.READBACK_PERIODS + 4)
+        self.free_at = end + lm.READBACK_PERIODS
+        self.results.append(result)
+        return result
+
+    def impulse_case(self, delay, sigma=2.0, amplitude=90.0, tau=25.0, freq=0.07, gain=0.85,
+                     offset=0, ch_en=3, **cfg):
+        """Burst on the leading channel at sample p, the same burst delay samples later on
+        the other (channel 1 lags for a positive delay)."""
+        n_cfg = self.free_at
+        self.extend_to(n_cfg, sigma)
+        self.config(n_cfg, ch_en=ch_en, **cfg)
+        a0 = n_cfg + 1
+        p = self.enable_sample(a0) + offset
+        self.extend_to(p + lm.BUF_DEPTH + 400 + abs(delay), sigma)
+        shape = burst(amplitude, tau, freq)
+        lead, lag_channel = (0, 1) if delay >= 0 else (1, 0)
+        self.add(lead, p, shape)
+        self.add(lag_channel, p + abs(delay), gain * shape)
+        self.op("arm", a0, 0)
+        return self.measure(delay), p
+
+
+def write_test(builder, extra_ops=()):
+    builder.close_segment()
+    tokens = np.concatenate(builder.done_tokens)
+    base = os.path.join(CASES_DIR, builder.name)
+    with open(base + ".hex", "w") as wave:
+        wave.write(f"// {builder.name} waveform: {HEADER}\n")
+        wave.write("// one token per sample period: code of channel 1 (bits 23:12) and of "
+                   "channel 0 (bits 11:0)\n")
+        for start in range(0, len(tokens), 16):
+            wave.write(" ".join(f"{int(t):06x}" for t in tokens[start:start + 16]) + "\n")
+    with open(base + ".plan", "w") as plan:
+        plan.write(f"# {builder.name} plan: {HEADER}\n")
+        plan.write("# operations in time order; sample numbers count from the last hard "
+                   "reset\n")
+        for op in builder.ops + list(extra_ops):
+            plan.write(" ".join(op) + "\n")
+        plan.write("end\n")
+    lm.run_model(builder.ops, tokens)  # the finished plan must run through the model
+    print(f"{builder.name}: {len(tokens)} samples, {len(builder.results)} measurements")
+
+
+# ---- tests ---------------------------------------------------------------------------
+def top_impulse():
+    b = Builder("top_impulse", 101)
+    cases = [
+        dict(delay=37),
+        dict(delay=-53, holdoff=150, pretrig=100, window=300, level_hyst_shift=(40, 12, 3)),
+        dict(delay=0, pretrig=500, window=512, gain=1.0),
+        dict(delay=120, ch_en=2, window=400, freq=0.11),
+        dict(delay=-97, ch_en=1, pretrig=300, window=600, tau=15.0),
+        dict(delay=5, holdoff=20, pretrig=1000, window=200, tau=8.0, offset=7),
+        dict(delay=-1, level_hyst_shift=(50, 20, 0), window=200, offset=13, freq=0.04),
+    ]
+    for case in cases:
+        result, p = b.impulse_case(**case)
+        # Only the lagging channel enabled: the trigger comes with the delayed copy.
+        lagging_only = case.get("ch_en") == (2 if case["delay"] > 0 else 1)
+        expect_trig = p + abs(case["delay"]) if lagging_only else p
+        assert result["trig"] == expect_trig, (case, result["trig"], expect_trig)
+        assert result["lag"] == case["delay"], (case, result["lag"])
+    write_test(b)
+
+
+def top_corners():
+    b = Builder("top_corners", 202)
+    # Trigger enable limited by the history priming: first enabled sample 292.
+    result, p = b.impulse_case(delay=-20, pretrig=100, window=300)
+    assert result["lag"] == -20
+    assert p == lm.PRIME_SAMPLES and result["trig"] == p
+    # Delays at both ends of the lag range: out of range.
+    sharp = dict(sigma=1.0, amplitude=100.0, tau=5.0, freq=0.21)
+    result, _ = b.impulse_case(delay=-146, window=400, **sharp)
+    assert result["lag"] == -146
+    result, _ = b.impulse_case(delay=146, window=300, **sharp)
+    assert result["lag"] == 146
+    # The impulse on the pretrigger boundary, PRETRIG above HOLDOFF and below it.
+    for holdoff, pretrig in ((50, 300), (400, 120)):
+        n_before = b.free_at + 1
+        result, p = b.impulse_case(delay=31, holdoff=holdoff, pretrig=pretrig, window=256)
+        assert p == n_before + max(holdoff, pretrig) and result["trig"] == p
+    # Rising one sample before the boundary: the detector is active when enabled and must
+    # release first; a second impulse follows.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=200, window=256)
+    enable = b.enable_sample(n_cfg + 1)
+    b.extend_to(enable + lm.BUF_DEPTH + 400)
+    b.add(0, enable - 1, burst(90.0, 20.0, 0.02))
+    b.add(1, enable - 1 + 12, 0.8 * burst(90.0, 20.0, 0.02))
+    b.add(0, enable + 200, burst(90.0, 20.0, 0.05))
+    b.add(1, enable + 200 + 12, 0.8 * burst(90.0, 20.0, 0.05))
+    b.op("arm", n_cfg + 1, 0)
+    result = b.measure(12)
+    assert result["trig"] > enable, result
+    print(f"  rise before the boundary {enable - 1}: trigger at {result['trig']}")
+    # HOLDOFF = PRETRIG = 0 with a primed history: the trigger is enabled on a0 itself;
+    # WINDOW = 1.
+    result, p = b.impulse_case(delay=3, holdoff=0, pretrig=0, window=1)
+    assert result["trig"] == p == result["a0"]
+    # PRETRIG = 2047: one post-trigger pair.
+    result, p = b.impulse_case(delay=-9, pretrig=2047, window=16)
+    assert result["trig"] == p
+    # Both channels clipped at code 0x000 over the whole window: every R is +2^24, all
+    # equal, so lag 0 wins on the tie rules. Software trigger, channel triggers off.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=292, window=1024, ch_en=0)
+    a0 = n_cfg + 1
+    trig = b.enable_sample(a0)
+    b.extend_to(trig + lm.BUF_DEPTH)
+    b.put(0, trig - 300, np.full(1400, -300.0))
+    b.put(1, trig - 300, np.full(1400, -300.0))
+    b.op("arm", a0, 0)
+    b.op("swtrig")
+    result = b.measure(0)
+    assert result["trig"] == trig and result["lag"] == 0
+    assert all(value == 1 << 24 for value in result["corr"])
+    # A loud burst clipping both channels at 0x000 and 0xFFF.
+    b.impulse_case(delay=25, amplitude=400.0, tau=60.0, freq=0.03, gain=1.0, window=512)
+    # Known-frequency tones captured by software trigger, checked through their spectrum.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=1024, window=1024, ch_en=0)
+    a0 = n_cfg + 1
+    trig = b.enable_sample(a0)
+    b.extend_to(trig + lm.BUF_DEPTH, sigma0=1.0)
+    start = n_cfg - 10
+    t = np.arange(b.length() - start)
+    freq0, freq1 = 1000, 2500
+    b.add(0, start, 70.0 * np.sin(2 * np.pi * freq0 / lm.SAMPLE_RATE * t + 0.3))
+    b.add(1, start, 60.0 * np.sin(2 * np.pi * freq1 / lm.SAMPLE_RATE * t + 1.1))
+    b.op("arm", a0, 0)
+    b.op("swtrig")
+    tone_case = b.case_id
+    result = b.measure(0, dump=1)
+    assert result["trig"] == trig
+    write_test(b, extra_ops=[["tone", str(tone_case), str(freq0), str(freq1)]])
+
+
+def top_stats():
+    b = Builder("top_stats", 303, mode="stats")
+    hits = 0
+    count = 40
+    for _ in range(count):
+        delay = int(b.rng.integers(-140, 141))
+        sigma = float(b.rng.uniform(2.0, 12.0))
+        result, _ = b.impulse_case(
+            delay=delay, sigma=sigma, amplitude=float(b.rng.uniform(90, 125)),
+            tau=float(b.rng.uniform(4, 14)), freq=float(b.rng.uniform(0.002, 0.02)),
+            gain=float(b.rng.uniform(0.25, 1.0)), offset=int(b.rng.integers(0, 40)),
+            window=int(b.rng.choice([256, 512, 768, 1024])), level_hyst_shift=(64, 16, 5))
+        hits += result["lag"] == delay
+    print(f"  model lag equals the generated delay in {hits} of {count} cases")
+    write_test(b)
+
+
+def top_resets():
+    b = Builder("top_resets", 404)
+    b.impulse_case(delay=60, pretrig=200, window=256)
+    b.impulse_case(delay=-30, window=300)  # re-arm
+    # Armed and triggered, then a soft reset written in mid-frame while acquiring; an ARM
+    # in the same period makes the cut sample a0, the software trigger fires when enabled.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=400, window=300)
+    a0 = n_cfg + 1
+    p = b.enable_sample(a0) + 5
+    soft = p + 300
+    b.extend_to(soft + lm.BUF_DEPTH + 600)
+    b.add(0, p, burst(90.0, 25.0, 0.07))
+    b.add(1, p + 20, 0.8 * burst(90.0, 25.0, 0.07))
+    b.op("arm", a0, 0)
+    b.op("softreset", soft, 30)
+    b.op("arm", soft, 45)
+    b.op("swtrig")
+    b.op("live", soft)
+    b.prime_start = soft
+    b.add(0, soft + 420, burst(90.0, 25.0, 0.07))
+    b.add(1, soft + 420 + 44, 0.8 * burst(90.0, 25.0, 0.07))
+    b.op("badlead", 1, soft + 600, hex(0x2))
+    # Distinct values around the cut frames, so that a repeat cannot pass by chance.
+    b.put(0, soft - 1, np.array([60.0, -70.0]))
+    b.put(1, soft - 1, np.array([-50.0, 75.0]))
+    b.put(1, soft + 599, np.array([70.0, -70.0]))
+    result = b.measure(44)
+    assert result["trig"] == soft + 400 and result["a0"] == soft
+    # Armed and triggered, then a hard reset in mid-frame; a measurement after it.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=256, window=256)
+    a0 = n_cfg + 1
+    p = b.enable_sample(a0) + 3
+    b.extend_to(p + 200)
+    b.add(0, p, burst(90.0, 25.0, 0.07))
+    b.add(1, p + 15, 0.8 * burst(90.0, 25.0, 0.07))
+    b.op("arm", a0, 0)
+    b.extend_to(p + 101)
+    b.trim(p + 101)
+    b.close_segment()
+    b.new_segment(["hardreset", str(p + 100), "40", "37"])
+    b.extend_to(30)
+    b.op("at", 5)
+    for name in ("STATUS", "SAMPLE_COUNT", "RESULT_LAG", "PEAK_VALUE", "TRIG_TIME",
+                 "IRQ_STATUS", "IRQ_ENABLE", "CTRL", "THRESH", "PRETRIG", "WINDOW", "LIVE"):
+        b.op("apb", 0, hex(lm.REG[name]), 0, 0)
+    b.free_at = 19
+    b.impulse_case(delay=-77, offset=8)
+    # A soft reset outside the frame window cuts nothing.
+    soft = b.free_at
+    b.extend_to(soft + 40)
+    b.op("softreset", soft, 600)
+    b.op("live", soft + 1)
+    b.op("at", soft + 2)
+    b.op("apb", 0, hex(lm.REG["STATUS"]), 0, 0)
+    write_test(b)
+
+
+def top_regs():
+    b = Builder("top_regs", 505)
+    reg = lm.REG
+    b.extend_to(40)
+
+    def read(name_or_addr):
+        addr = reg[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        b.op("apb", 0, hex(addr), 0, 0)
+
+    def write(name_or_addr, data, strb=0xF):
+        addr = reg[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        b.op("apb", 1, hex(addr), hex(data), hex(strb))
+
+    # Reset values; readback with no record and no result.
+    b.op("at", 3)
+    for name in reg:
+        read(name)
+    # Unmapped and misaligned offsets, read and written.
+    b.op("at", 4)
+    for addr in (0x050, 0x054, 0x0FC, 0x800, 0xFFC, 0x001, 0x002, 0x003, 0x006, 0x015,
+                 0x04D):
+        read(addr)
+        write(addr, 0xFFFFFFFF)
+    write(0x005, 0x1)  # ARM through a misaligned CTRL address: refused, no effect
+    read("STATUS")
+    # Writes to read-only registers.
+    b.op("at", 5)
+    for name in ("ID", "RESULT_LAG", "PEAK_VALUE", "PEAK_PREV", "PEAK_NEXT", "TRIG_TIME",
+                 "SAMPLE_COUNT", "LIVE", "BUF_DATA", "CORR_DATA"):
+        write(name, 0x5A5A5A5A)
+        read(name if name not in ("BUF_DATA", "CORR_DATA") else "STATUS")
+    # Value checks on the merged value, byte lanes.
+    b.op("at", 6)
+    for value in (0, 1025, 2048, 0xFFFF, 1024, 1, 0x0FF):
+        write("WINDOW", value)
+    read("WINDOW")
+    write("WINDOW", 0, 0x1)  # merged 0: refused
+    read("WINDOW")
+    write("WINDOW", 0x0300, 0x2)  # merged 0x3FF
+    read("WINDOW")
+    for value in (2048, 0xFFFF, 2047, 0):
+        write("PRETRIG", value)
+    read("PRETRIG")
+    write("PRETRIG", 0x805, 0x1)  # lane 1 not written: merged 5
+    read("PRETRIG")
+    b.op("at", 7)
+    for value in (thresh(0, 0, 4), thresh(32, 32, 4), thresh(32, 40, 4), thresh(32, 31, 2)):
+        write("THRESH", value)
+    read("THRESH")
+    write("THRESH", 0x05, 0x1)  # LEVEL 5 with HYST 31: refused
+    read("THRESH")
+    write("HOLDOFF", 0x1234, 0x2)
+    read("HOLDOFF")
+    for value in (2048, 2047):
+        write("BUF_INDEX", value)
+    read("BUF_INDEX")
+    for value in (293, 512, 292):
+        write("CORR_INDEX", value)
+    read("CORR_INDEX")
+    read("BUF_DATA")
+    read("CORR_DATA")
+    read("BUF_INDEX")
+    read("CORR_INDEX")
+    b.op("at", 8)
+    write("IRQ_ENABLE", 0xFF)
+    read("IRQ_ENABLE")
+    write("IRQ_STATUS", 0xF)
+    write("STATUS", 0xFFFFFFFF)
+    write("CTRL", 0x101, 0x2)  # ARM bit without its lane: CH_EN only
+    read("CTRL")
+    read("STATUS")
+    write("CTRL", 0x313)  # ARM and ABORT: ABORT acts first (ignored while idle)
+    read("STATUS")
+    read("CTRL")
+    # A measurement; the lock applies from the clock after the ARM write.
+    n_cfg = 10
+    b.config(n_cfg, level_hyst_shift=(40, 10, 4), pretrig=256, window=256)
+    write("BUF_INDEX", 0)
+    write("CORR_INDEX", 0)
+    a0 = n_cfg + 1
+    b.op("armb2b", a0, 0, hex(reg["WINDOW"]), hex(0x100))
+    b.op("at", a0 + 2)
+    write("THRESH", thresh(30, 5, 3))
+    write("HOLDOFF", 3)
+    write("PRETRIG", 10)
+    write("WINDOW", 10)
+    for name in ("THRESH", "HOLDOFF", "PRETRIG", "WINDOW", "STATUS"):
+        read(name)
+    read("BUF_DATA")
+    read("CORR_DATA")
+    write("BUF_INDEX", 5)
+    read("BUF_INDEX")
+    write("BUF_INDEX", 0)
+    write("CTRL", 0x300)
+    write("STATUS", 0x70000)
+    enable = b.enable_sample(a0)
+    b.op("at", enable - 3)
+    read("STATUS")
+    b.op("at", enable + 2)
+    read("STATUS")
+    p = enable + 10
+    b.extend_to(p + lm.BUF_DEPTH + 300)
+    b.add(0, p, burst(90.0, 25.0, 0.07))
+    b.add(1, p + 66, 0.8 * burst(90.0, 25.0, 0.07))
+    b.op("at", p + 3)
+    read("STATUS")
+    read("TRIG_TIME")
+    read("BUF_DATA")
+    result = b.measure(66)
+    # Readback after the measurement, index wrap.
+    n = b.free_at
+    b.extend_to(n + 40)
+    b.op("at", n)
+    write("BUF_INDEX", 2047)
+    read("BUF_DATA")
+    read("BUF_INDEX")
+    read("BUF_DATA")
+    write("CORR_INDEX", 292)
+    read("CORR_DATA")
+    read("CORR_INDEX")
+    read("CORR_DATA")
+    read("RESULT_LAG")
+    read("STATUS")
+    # ARM, then ABORT: no result, no record.
+    b.op("arm", n + 1, 0)
+    b.op("at", n + 2)
+    read("STATUS")
+    read("BUF_DATA")
+    read("CORR_DATA")
+    write("CTRL", 0x302)
+    b.op("at", n + 3)
+    read("STATUS")
+    read("BUF_DATA")
+    read("CORR_DATA")
+    read("BUF_INDEX")
+    read("RESULT_LAG")
+    read("TRIG_TIME")
+    assert result["lag"] == 66
+    write_test(b)
+
+
+def main():
+    os.makedirs(CASES_DIR, exist_ok=True)
+    for generate in (top_impulse, top_corners, top_stats, top_resets, top_regs):
+        generate()
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,44 @@
+# Top-level tests of loran_delay: one bench, one plan and waveform per test (tests/cases),
+# expected values from the reference model run as the pre step.
+TOP_BENCH_FILES := $(RTL_FILES) $(CHECKER_FILES) tests/common/adc_serial_model.sv \
+                   tests/top/tb_loran_delay.sv
+TOP_MODEL       := $(PYTHON) ../../tests/model/loran_model.py
+top_model_pre    = $(TOP_MODEL) ../../tests/cases/$(1).plan --wave ../../tests/cases/$(1).hex \
+                   --out expected.txt
+top_args         = +plan=expected.txt +wave=../../tests/cases/$(1).hex +test=$(1)
+
+TESTS += top_impulse top_corners top_resets top_stats top_regs
+
+top_impulse.top     := tb_loran_delay
+top_impulse.files   := $(TOP_BENCH_FILES)
+top_impulse.pre     := $(call top_model_pre,top_impulse)
+top_impulse.args    := $(call top_args,top_impulse)
+top_impulse.timeout := 600
+
+top_corners.top     := tb_loran_delay
+top_corners.files   := $(TOP_BENCH_FILES)
+top_corners.pre     := $(call top_model_pre,top_corners)
+top_corners.args    := $(call top_args,top_corners)
+top_corners.post    := $(TOP_MODEL) ../../tests/cases/top_corners.plan --fft .
+top_corners.timeout := 600
+
+top_resets.top      := tb_loran_delay
+top_resets.files    := $(TOP_BENCH_FILES)
+top_resets.pre      := $(call top_model_pre,top_resets)
+top_resets.args     := $(call top_args,top_resets)
+top_resets.timeout  := 600
+
+# 40 full measurements of 2048 sample periods each: run at the shortest legal sample period,
+# which changes nothing in the sample stream the lags are computed from.
+top_stats.top       := tb_loran_delay
+top_stats.files     := $(TOP_BENCH_FILES)
+top_stats.vflags    := -GSAMPLE_DIV=768
+top_stats.pre       := $(call top_model_pre,top_stats)
+top_stats.args      := $(call top_args,top_stats)
+top_stats.timeout   := 900
+
+top_regs.top        := tb_loran_delay
+top_regs.files      := $(TOP_BENCH_FILES)
+top_regs.pre        := $(call top_model_pre,top_regs)
+top_regs.args       := $(call top_args,top_regs)
+top_regs.timeout    := 300
