@@ -41,6 +41,8 @@ capbuf_unit         record contents against a model for random PRETRIG and trigg
 meas_ctrl_unit      every transition of the state table; HOLDOFF, PRETRIG and priming
                     conditions in each order; ARM while armed; ABORT; soft reset; auto re-arm
                     with ``result_valid`` kept
+sync_2ff_unit       synchronizer latency of exactly two clocks across hard resets, input
+                    changing at random points of the clock period
 apb_regs_unit       reset values; RW and W1C with PSTRB per lane; every PSLVERR rule of the
                     register map; wait states of BUF_DATA and CORR_DATA within the bound;
                     interrupt causes, enables and ``irq``; result overrun; APB protocol
@@ -70,6 +72,10 @@ top_resets          hard reset and soft reset in mid-frame; re-arm; start period
 top_stats           fixed-seed run of noisy impulse pairs: share of cases whose lag equals
                     the model's (target at least 95 %), every miss printed
 top_regs            every PSLVERR rule of the register map through the top level
+top_aborts          ABORT completing on each phase around the trigger sample and around the
+                    end of the last sweep: no result, no record, no RESULT or RECORD
+                    interrupt, readback refused, earlier results kept; a normal measurement
+                    after each group is right against the model
 ==================  ==========================================================================
 
 3. Checkers (bound, concurrent SVA)
@@ -116,7 +122,18 @@ apb_regs    APB handshake: PSLVERR only with PREADY in the access phase, at most
             wait states, PRDATA 0 on errors, refused writes have no effect
 ==========  ===================================================================
 
-5. Measured targets
+5. Mutants
+==========
+
+``make mutants`` plants 30 deliberate one-line faults, each in a copy of the tree, never in
+``rtl/``: lines drawn once with ``shuf`` (seed and command in ``tests/mutants/README.md``)
+across the units, 15 in control logic and 15 in the datapath, with old text, new text and
+the test that must kill each in ``tests/mutants/mutants.tsv``. A mutant is killed only when
+its test runs to a failure (a FAIL line, an assertion error or the cycle watchdog); a build
+failure or a wall-clock time-out is an error. Two survivors are waived as equivalent, each
+with its reason in the table.
+
+6. Measured targets
 ===================
 
 The targets are the requirements' figures; the README lists the measured figure next to each.

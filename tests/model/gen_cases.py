@@ -3,7 +3,7 @@
 
 Each test gets <test>.hex (one token per sample, {code1, code0}, 24 bits) and <test>.plan
 (the bench's operations in time order). Fixed seeds; run from the repository root:
-    python3 tests/model/gen_cases.py
+    python3 tests/model/gen_cases.py [test ...]
 """
 import os
 import sys
@@ -481,10 +481,91 @@ def top_regs():
     write_test(b)
 
 
+def top_aborts():
+    b = Builder("top_aborts", 606)
+    reg = lm.REG
+    after_reads = ("STATUS", "IRQ_STATUS", "RESULT_LAG", "PEAK_VALUE", "PEAK_PREV",
+                   "PEAK_NEXT", "TRIG_TIME", "CORR_DATA", "BUF_DATA", "STATUS")
+    cases = []
+
+    def aborted(n_arm, n_abort, phase, delay):
+        """ARM at phase 0 of n_arm with an impulse on it, ABORT completing at `phase` of
+        n_abort, then the registers once any window left running would have ended."""
+        b.extend_to(n_arm + 60)
+        b.op("at", n_arm - 1)
+        b.op("apb", 1, hex(reg["IRQ_STATUS"]), hex(0xF), hex(0xF))
+        b.add(0, n_arm, burst(90.0, 3.0, 0.05))
+        b.add(1, n_arm + delay, 0.8 * burst(90.0, 3.0, 0.05))
+        b.op("arm", n_arm, 0)
+        b.op("abort", n_abort, phase)
+        b.op("at", n_abort + 6)
+        for name in after_reads:
+            b.op("apb", 0, hex(reg[name]), 0, 0)
+        cases.append((n_arm, n_abort, phase))
+        b.free_at = n_arm + 60
+
+    # A measurement first, so that the results an abort must keep are not the reset values.
+    b.impulse_case(delay=23, pretrig=256, window=256)
+    # ABORT on each clock around the trigger sample's entry: the trigger is dropped up to
+    # the clock after its entry, and stands from the clock it is tagged on; either way the
+    # window stops with the measurement. A measurement follows each half of the phases, the
+    # first right after the last abort that drops the trigger.
+    last_drop = lm.TRIG_LAST_DROP - lm.ABORT_REACH
+    for phases, delay in ((range(last_drop - 8, last_drop + 1), -41),
+                          (range(last_drop + 1, last_drop + 9), 119)):
+        b.config(b.free_at, holdoff=0, pretrig=0, window=2)
+        b.free_at += 2
+        for phase in phases:
+            aborted(b.free_at, b.free_at, phase, 4)
+        b.impulse_case(delay=delay, pretrig=700, window=512)
+    # ABORT on each clock around the end of the last sweep: win_done on clock 300 of it, the
+    # peak's done 2 clocks later. Up to that done the window is dropped whole, after it the
+    # result is published and only RESULT_VALID goes. A measurement follows each half.
+    last_drop = lm.PEAK_DONE - 1 - lm.ABORT_REACH
+    for phases, delay in ((range(last_drop - 8, last_drop + 1), 88),
+                          (range(last_drop + 1, last_drop + 10), -3)):
+        b.config(b.free_at, holdoff=0, pretrig=0, window=2)
+        b.free_at += 2
+        for phase in phases:
+            aborted(b.free_at, b.free_at + 1, phase, 1)
+        b.impulse_case(delay=delay, pretrig=1024, window=1024)
+
+    # The plan must reach both outcomes on each side of each boundary.
+    model = b.run_model()
+    apb_ops = [op for op in b.ops if op[0] == "apb"]
+    apb_lines = [line.split() for line in model.out if line.startswith("apb ")]
+    assert len(apb_ops) == len(apb_lines)
+    statuses = [int(line[6], 16) for op, line in zip(apb_ops, apb_lines)
+                if op[1] == "0" and int(op[2], 0) == reg["STATUS"]]
+    irq_reads = [int(line[6], 16) for op, line in zip(apb_ops, apb_lines)
+                 if op[1] == "0" and int(op[2], 0) == reg["IRQ_STATUS"]]
+    assert len(statuses) == 2 * len(cases) and len(irq_reads) == len(cases)
+    for index, (n_arm, n_abort, phase) in enumerate(cases):
+        status, irq_status = statuses[2 * index], irq_reads[index]
+        assert status & 0x1C7 == 0, (phase, hex(status))  # idle, no result, no record
+        assert irq_status & IRQ_RESULT_RECORD in (0, lm.IRQ_RESULT), (phase, irq_status)
+        if n_arm == n_abort:
+            assert bool(status & 0x8) == (phase + lm.ABORT_REACH > lm.TRIG_LAST_DROP)
+            assert irq_status & IRQ_RESULT_RECORD == 0
+        else:
+            assert status & 0x8
+            published = bool(irq_status & lm.IRQ_RESULT)
+            assert published == (phase + lm.ABORT_REACH >= lm.PEAK_DONE), (phase, irq_status)
+    write_test(b)
+
+
+GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts)
+
+
 def main():
     os.makedirs(CASES_DIR, exist_ok=True)
-    for generate in (top_impulse, top_corners, top_stats, top_resets, top_regs):
-        generate()
+    names = sys.argv[1:]
+    unknown = set(names) - {generate.__name__ for generate in GENERATORS}
+    if unknown:
+        raise SystemExit(f"unknown test {sorted(unknown)}")
+    for generate in GENERATORS:
+        if not names or generate.__name__ in names:
+            generate()
 
 
 if __name__ == "__main__":

@@ -20,6 +20,15 @@ NUM_LAGS = 2 * MAX_LAG + 1
 BUF_DEPTH = 2048
 PRIME_SAMPLES = 292
 WINDOW_MAX = 1024
+# Clocks of one period as edge phases; a pulse "on clock c" is high in the cycle that ends
+# with the edge of phase c. An ABORT write completing on the edge of phase p is registered
+# by apb_regs and again by meas_ctrl, so its pulse reaches the datapath on clock p + 2, with
+# trig_enable low from the same clock.
+ABORT_REACH = 2
+TRIG_LAST_DROP = SAMPLE_PHASE + 2  # the entry clock of a sample in trig and the clock after
+CORR_STROBE = TAG_PHASE + 1  # the tagged strobe at corr, clock 0 of its pipeline
+PEAK_DONE = CORR_STROBE + 7 + 2 * MAX_LAG + 3  # done, 3 clocks after the last lag
+RECORD_WRITE = CORR_STROBE  # capbuf writes a sample on the clock of its strobe
 # The bench finishes reading a measurement back within this many sample periods of its end
 # (about 13,000 clocks: 17 periods at the shortest legal SAMPLE_DIV of 768).
 READBACK_PERIODS = 24
@@ -142,7 +151,9 @@ class Model:
         return codes[n]
 
     # ---- one tagged sample -----------------------------------------------------------
-    def step(self):
+    def step(self, result_dropped=False):
+        """Tag the next sample; with result_dropped, an ABORT stops its window's last sweep
+        before peak publishes it."""
         n = len(self.x0)
         level, hyst, shift = thresh_fields(self.thresh)
         err_bits = 0
@@ -198,7 +209,7 @@ class Model:
                 self.rec_meas = meas
                 self.rec_valid = True
                 self.irq_status |= IRQ_RECORD
-            if n == meas.trig + meas.window - 1:
+            if n == meas.trig + meas.window - 1 and not result_dropped:
                 meas.result_done = True
                 meas.corr = correlate(self.x0, self.x1, meas.trig, meas.window)
                 meas.peak = peak(meas.corr)
@@ -411,6 +422,26 @@ class Model:
         self.pk = (0, 0, 0, 0, 0)
         self.unread = False
 
+    def abort(self, n, phase):
+        """ABORT written to complete on the edge of phase `phase` in period n."""
+        if self.pending_clear_after is not None and n < self.pending_clear_after:
+            raise SystemExit(f"model: abort at sample {n} overlaps a readback")
+        if (n, phase) < self.last_time:
+            raise SystemExit(f"model: plan goes back in time to sample {n} phase {phase}")
+        self.last_time = (n, phase)
+        clock = phase + ABORT_REACH
+        self.advance(n - 1)
+        meas = self.meas
+        if clock > TRIG_LAST_DROP:
+            # Sample n is tagged before the abort; a trigger on it stands. The clocks of a
+            # record's completion are left to the unit test.
+            trig = n if meas is None or meas.trig is None else meas.trig
+            if meas is not None and clock < RECORD_WRITE + 8 and (
+                    n == trig + BUF_DEPTH - 1 - meas.pretrig):
+                raise SystemExit("model: abort on the clocks of the record's last write")
+            self.step(result_dropped=clock < PEAK_DONE)
+        self.command(CTRL_ABORT, self.state() != STATE_IDLE)
+
     # ---- the plan --------------------------------------------------------------------
     def emit(self, *fields):
         self.out.append(" ".join(f if isinstance(f, str) else f"{u32(f):x}" for f in fields))
@@ -487,6 +518,10 @@ class Model:
                 self.arm(n)
                 err, _ = self.apb(True, addr, data, 0xF)
                 self.emit("armb2b", n, phase, addr, data, err, len(self.x0), self.status())
+            elif kind == "abort":
+                n, phase = args
+                self.abort(n, phase)
+                self.emit("abort", n, phase)
             elif kind == "tone":
                 pass
             elif kind == "measure":

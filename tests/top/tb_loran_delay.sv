@@ -178,14 +178,30 @@ module tb_loran_delay #(
   int     sweeps_total = 0;
   int     latency_min = 0;
   int     latency_max = 0;
+  bit     stray_wr = 1'b0;  // the last clock had a write-back outside a measurement
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_pos <= 0;
       strobe_cycle <= -1;
     end else begin
+      bit stray_now;
       if (dut.u_trig.m_valid) strobe_cycle <= abs_cycle;
-      if (dut.u_corr.acc_wr_valid) begin
+      // A window runs only inside a measurement: accumulator write-backs come in ACQUIRE,
+      // or on the clock of the ABORT or soft-reset pulse that stops the window, never after.
+      stray_now = dut.u_corr.acc_wr_valid && dut.meas_state != `LD_STATE_ACQUIRE &&
+          !(dut.u_corr.abort || dut.u_corr.soft_reset);
+      if (stray_now && !stray_wr)
+        fail($sformatf(
+             "accumulator write-backs from lag index %0d in state %0d",
+             dut.u_corr.acc_wr_index,
+             dut.meas_state
+             ));
+      stray_wr <= stray_now;
+      if (dut.u_corr.abort || dut.u_corr.soft_reset) begin
+        // A stopped window: the sweep in progress ends here, the next starts at lag 0.
+        sweep_pos <= 0;
+      end else if (dut.u_corr.acc_wr_valid) begin
         if (dut.u_corr.acc_wr_index == 9'd0) begin
           int latency;
           latency = int'(abs_cycle - strobe_cycle);
@@ -705,6 +721,21 @@ module tb_loran_delay #(
           phase = next_hex();
           wait_edge(n, phase);
           reg_write(`LD_REG_CTRL, ctrl_mode | (32'd1 << `LD_CTRL_SOFT_RESET), 1'b0, "SOFT_RESET");
+        end
+        "abort": begin
+          // The write completes on the edge of the given phase: setup phase on the edge
+          // before, access phase with PREADY on that edge.
+          n = next_hex();
+          phase = next_hex();
+          wait_edge(n, phase - 2);
+          reg_write(`LD_REG_CTRL, ctrl_mode | (32'd1 << `LD_CTRL_ABORT), 1'b0, "ABORT");
+          if (seg_edges - 1 != n * SAMPLE_DIV + phase)
+            fail($sformatf(
+                 "ABORT write completed at edge %0d, not at sample %0d phase %0d",
+                 seg_edges - 1,
+                 n,
+                 phase
+                 ));
         end
         "live": begin
           n = next_hex();

@@ -42,3 +42,12 @@ top_regs.files      := $(TOP_BENCH_FILES)
 top_regs.pre        := $(call top_model_pre,top_regs)
 top_regs.args       := $(call top_args,top_regs)
 top_regs.timeout    := 300
+
+# ABORT on each clock around the trigger sample's entry and around the end of the last sweep,
+# each followed by the register checks, with normal measurements between.
+TESTS += top_aborts
+top_aborts.top      := tb_loran_delay
+top_aborts.files    := $(TOP_BENCH_FILES)
+top_aborts.pre      := $(call top_model_pre,top_aborts)
+top_aborts.args     := $(call top_args,top_aborts)
+top_aborts.timeout  := 600

@@ -1,6 +1,7 @@
 // Unit bench for capbuf: a model of the record (a0 at address 0, start fixed at the trigger,
 // 2048 - PRETRIG post-trigger pairs) checked by reading every record index back, with
-// PRETRIG 0, 2047 and random, early and late triggers, abort, soft reset and re-arm.
+// PRETRIG 0, 2047 and random, early and late triggers, abort, soft reset and re-arm, and
+// ABORT or soft-reset pulses on the clock of a sample and on the clocks after the last one.
 `timescale 1ns / 1ps
 `include "loran_delay_defs.vh"
 
@@ -82,7 +83,23 @@ module tb_capbuf;
     OP_SOFT_RESET
   } op_t;
   op_t pending_op = OP_NONE;
-  bit  stream_run = 1'b0;
+  bit stream_run = 1'b0;
+
+  // A control pulse tied to a sample instead: on the clock `sync_delay` from the clock of the
+  // sample that would be pair sync_k after ARM (0: the same clock).
+  op_t sync_op = OP_NONE;
+  int sync_k = 0;
+  int sync_delay = 0;
+  bit sync_done_seen = 1'b0;  // that sample completed the record before the pulse
+
+  // What every SRAM address holds: the last pair the model wrote there, where known.
+  logic [15:0] mem_model[DEPTH];
+  bit mem_known[DEPTH];
+  int model_start = 0;  // record start address, fixed on the trigger sample
+
+  // Pulse monitor: nothing of a discarded record may show from the clock of its pulse on.
+  bit discarded = 1'b0;
+  int pulse_done_masked = 0;
 
   function automatic void fail(input string msg);
     $display("FAIL cycle %0d: %s", cycle, msg);
@@ -109,7 +126,9 @@ module tb_capbuf;
            model_capturing,
            model_rec_valid
            ));
-    if (seen_done != expected_done)
+    // -1: the record was discarded on the clock after its last write; one rec_done before
+    // the pulse or none.
+    if (expected_done >= 0 ? seen_done != expected_done : seen_done > 1)
       fail($sformatf("%s: %0d rec_done pulses, model %0d", where, seen_done, expected_done));
   endtask
 
@@ -147,6 +166,7 @@ module tb_capbuf;
   // The tagged stream: one sample every GAP_MIN clocks or more, never stalled, running while
   // the record is read back. Control pulses land in the middle of a gap.
   task automatic stream_driver();
+    bit sync_now;
     forever begin
       if (!stream_run) begin
         wait (stream_run);
@@ -155,16 +175,30 @@ module tb_capbuf;
       check_flags("before a sample");
       expected_done = 0;
       seen_done = 0;
+      sync_now = sync_op != OP_NONE && model_capturing && written_q.size() == sync_k;
       s_valid = 1'b1;
       s_x0 = 8'($urandom);
       s_x1 = 8'($urandom);
       s_trig = model_capturing && !model_triggered && (written_q.size() == trig_at_k);
+      if (sync_now && sync_delay == 0) begin
+        // Not written: make the pair differ from what its address holds, so a write shows.
+        {s_x1, s_x0} = ~mem_model[written_q.size()%DEPTH];
+        if (!mem_known[written_q.size()%DEPTH])
+          fail("pulse on the clock of a sample whose address holds nothing known");
+        if (sync_op == OP_ABORT) abort = 1'b1;
+        else soft_reset = 1'b1;
+        model_capturing = 1'b0;
+        model_rec_valid = 1'b0;
+      end
       if (model_capturing) begin
+        mem_model[written_q.size()%DEPTH] = {s_x1, s_x0};
+        mem_known[written_q.size()%DEPTH] = 1'b1;
         written_q.push_back({s_x1, s_x0});
         written_count++;
         if (s_trig) begin
           model_triggered = 1'b1;
           model_trig_k = written_q.size() - 1;
+          model_start = (model_trig_k - model_pretrig + DEPTH) % DEPTH;
           model_post_count = 0;
         end
         if (model_triggered) begin
@@ -181,12 +215,29 @@ module tb_capbuf;
       s_trig = 1'b0;
       s_x0 = 8'($urandom);
       s_x1 = 8'($urandom);
+      abort = 1'b0;
+      soft_reset = 1'b0;
+      if (sync_now && sync_delay > 0) begin
+        // Written; a record this sample completed is discarded by the pulse, and its
+        // rec_done either came before the pulse's clock or is masked on it.
+        tick(sync_delay - 1);
+        sync_done_seen = seen_done != 0;
+        if (sync_op == OP_ABORT) abort = 1'b1;
+        else soft_reset = 1'b1;
+        tick(1);
+        abort = 1'b0;
+        soft_reset = 1'b0;
+        if (expected_done == 1) expected_done = -1;
+        model_capturing = 1'b0;
+        model_rec_valid = 1'b0;
+      end
+      if (sync_now) sync_op = OP_NONE;
       tick(GAP_MIN / 2);
       if (pending_op != OP_NONE) begin
         do_op(pending_op);
         pending_op = OP_NONE;
       end
-      tick(GAP_MIN / 2 - 1 + int'($urandom_range(0, GAP_SPREAD)));
+      tick(GAP_MIN / 2 - 1 - (sync_now ? sync_delay : 0) + int'($urandom_range(0, GAP_SPREAD)));
     end
   endtask
 
@@ -302,6 +353,59 @@ module tb_capbuf;
     check_record(name);
   endtask
 
+  // Reads every record index and compares it with what the model says the address holds,
+  // wherever that is known: writes after the pulse, or a write of the sample on its clock,
+  // would show.
+  task automatic check_memory(input string name);
+    int bad;
+    int compared;
+    bad = 0;
+    compared = 0;
+    if (capturing !== 1'b0 || rec_valid !== 1'b0)
+      fail($sformatf("%s: capturing %b rec_valid %b", name, capturing, rec_valid));
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [15:0] got;
+      int addr;
+      addr = (model_start + i) % DEPTH;
+      read_index(i, got);
+      if (mem_known[addr]) begin
+        compared++;
+        if (got !== mem_model[addr]) begin
+          bad++;
+          if (bad <= 8)
+            fail(
+                $sformatf(
+                "%s: index %0d (address %0d) read %h, model %h", name, i, addr, got, mem_model[addr]
+                ));
+        end
+      end
+    end
+    if (bad > 8) fail($sformatf("%s: %0d addresses differ from the model", name, bad));
+    if (compared < DEPTH / 2) fail($sformatf("%s: only %0d addresses known", name, compared));
+  endtask
+
+  // ARM, trigger on pair trig_k, and a pulse on the clock `delay` from the clock of pair k.
+  task automatic pulse_case(input string name, input op_t op, input int pretrig, input int trig_k,
+                            input int k, input int delay);
+    cfg_pretrig = 11'(pretrig);
+    trig_at_k   = trig_k;
+    request(OP_ARM);
+    sync_k = k;
+    sync_delay = delay;
+    sync_done_seen = 1'b0;
+    sync_op = op;
+    wait (sync_op == OP_NONE);
+    tick(GAP_MIN * 2);
+    check_flags(name);
+    check_memory(name);
+    // Nothing is written afterwards either.
+    tick(GAP_MIN * 4);
+    check_memory(name);
+    if (op == OP_ABORT)
+      pulse_done_masked += (k == trig_k + DEPTH - 1 - pretrig && delay > 0 && !sync_done_seen);
+    $display("capbuf_unit: %s: record completed before the pulse: %0d", name, sync_done_seen);
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // A read is pending from its request to its rd_valid.
   bit read_pending = 1'b0;
@@ -312,6 +416,13 @@ module tb_capbuf;
 
   always @(negedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && (abort || soft_reset)) begin
+      if (rec_done !== 1'b0) fail("rec_done on the clock of an ABORT or soft-reset pulse");
+      if (rec_valid !== 1'b0) fail("rec_valid on the clock of an ABORT or soft-reset pulse");
+      discarded <= 1'b1;
+    end else if (rst_n && arm) discarded <= 1'b0;
+    else if (rst_n && discarded && rec_done !== 1'b0)
+      fail("rec_done after an ABORT or soft reset, before the next ARM");
     if (rst_n && rec_done === 1'b1) seen_done++;
     if (rst_n && rd_valid === 1'b1 && !read_pending) fail("rd_valid with no read pending");
   end
@@ -343,6 +454,7 @@ module tb_capbuf;
     expected_done = 0;
     seen_done = 0;
     foreach (read_latency_seen[i]) read_latency_seen[i] = 0;
+    foreach (mem_known[i]) mem_known[i] = 1'b0;
     tick(6);
     rst_n = 1'b1;
     tick(4);
@@ -413,6 +525,25 @@ module tb_capbuf;
     if (rec_valid !== 1'b0 || capturing !== 1'b0)
       fail($sformatf("soft reset after trigger: rec_valid %b capturing %b", rec_valid, capturing));
     check_no_writes("after soft reset in the post-trigger part");
+
+    // Pulses on the clock of a sample: that sample is not written, nor any after it. On
+    // the last pair of the record, the record never completes; on a clock after it, the
+    // pair is written and the record discarded, and a rec_done on the pulse's clock masked.
+    pulse_case("ABORT on the clock of pair 700", OP_ABORT, 100, 100, 700, 0);
+    pulse_case("ABORT on the clock after pair 701", OP_ABORT, 100, 100, 701, 1);
+    pulse_case("soft reset on the clock of pair 1500", OP_SOFT_RESET, 300, 400, 1500, 0);
+    pretrig = 1200;
+    for (int delay = 0; delay <= 3; delay++) begin
+      pulse_case($sformatf("ABORT %0d clocks from the clock of the last pair", delay), OP_ABORT,
+                 pretrig, pretrig, DEPTH - 1, delay);
+    end
+    for (int delay = 0; delay <= 1; delay++) begin
+      pulse_case($sformatf("soft reset %0d clocks from the clock of the last pair", delay),
+                 OP_SOFT_RESET, pretrig, pretrig, DEPTH - 1, delay);
+    end
+    // One of the ABORTs after the last write must land on the clock of its rec_done (none
+    // came before it), or the masking is not exercised.
+    if (pulse_done_masked == 0) fail("cover: no rec_done masked by an ABORT on its clock");
 
     // Still working after a soft reset in mid-capture.
     record_case("PRETRIG 3 after soft reset", 3, 3 + 5);

@@ -1,6 +1,6 @@
 // Unit bench for meas_ctrl: directed sequences through every row of the state table, then
-// random commands, stream and completion events; every output compared on every clock
-// against a reference model of the state machine written from the specification.
+// random commands, stream and completion events, completions outside ACQUIRE too; every
+// output compared on every clock against a reference model written from the specification.
 `include "loran_delay_defs.vh"
 
 module tb_meas_ctrl;
@@ -117,6 +117,8 @@ module tb_meas_ctrl;
     int sw_ignored_idle = 0;
     bit waited_for_primed = 1'b0;
     bit arm_clock = 1'b0;  // the arm pulse is showing: its clock's sample is not counted
+    int stray_win[4];  // win_done seen per state outside ACQUIRE, with no command acting
+    int stray_rec[4];
     function void reset();
       state_now = IDLE;
       n_arm = 0;
@@ -148,6 +150,12 @@ module tb_meas_ctrl;
       done_pulse  = 1'b0;
       next_n_arm  = (in_valid && !arm_clock && n_arm < N_ARM_MAX) ? n_arm + 1 : n_arm;
       arm_clock   = 1'b0;
+      // result_valid is set only by win_done in ACQUIRE: one elsewhere (a window that should
+      // not have run) changes nothing, nor does a rec_done.
+      if (!in_soft && !(in_abort && state_now != IDLE) && state_now != ACQUIRE) begin
+        if (in_win) stray_win[state_now]++;
+        if (in_rec) stray_rec[state_now]++;
+      end
       if (in_soft) begin
         soft_from[state_now]++;
         state_now = IDLE;
@@ -320,6 +328,9 @@ module tb_meas_ctrl;
   int   clock_index = 0;
   int   sample_count = 0;
   int   last_state = IDLE;
+  bit   stray_win_next = 1'b0;  // a win_done on the next clock whatever the state
+  bit   stray_rec_next = 1'b0;
+  bit   random_strays = 1'b0;  // random: completions outside ACQUIRE too
 
   // Advance one clock: the inputs set now are sampled at the next edge.
   task automatic tick();
@@ -346,8 +357,16 @@ module tb_meas_ctrl;
     cmd_abort = 1'b0;
     cmd_soft_reset = 1'b0;
     cmd_sw_trig = 1'b0;
-    win_done = (clock_index == win_at);
-    rec_done = (clock_index == rec_at);
+    // Not in WAIT_TRIG: whether a completion seen there counts towards leaving ACQUIRE is
+    // not specified.
+    if (random_strays && (model.state_now == IDLE || model.state_now == ARMED)) begin
+      if ($urandom_range(0, 2999) == 0) stray_win_next = 1'b1;
+      if ($urandom_range(0, 2999) == 0) stray_rec_next = 1'b1;
+    end
+    win_done = (clock_index == win_at) || stray_win_next;
+    rec_done = (clock_index == rec_at) || stray_rec_next;
+    stray_win_next = 1'b0;
+    stray_rec_next = 1'b0;
     // Tagged stream at a spacing of SPACING_MIN clocks or more.
     s_valid = 1'b0;
     s_trig = 1'b0;
@@ -604,6 +623,43 @@ module tb_meas_ctrl;
     command(CMD_ABORT);
     expect_state(IDLE, "abort in ACQUIRE");
     ticks(4);
+    // A win_done from the clock of the ABORT pulse on (a window that ended after the ABORT)
+    // sets no result, nor does a rec_done end anything; nor do they in ARMED.
+    configure(2, 2, 1'b0);
+    command(CMD_ARM);
+    wait_state(WAIT_TRIG, 100000, "enable before an abort");
+    trig_next_sample = 1'b1;
+    wait_state(ACQUIRE, 5000, "trigger before an abort");
+    ticks(3);
+    queued_cmd = CMD_ABORT;
+    tick();
+    stray_win_next = 1'b1;
+    tick();
+    expect_state(IDLE, "abort before win_done");
+    tick();
+    if (result_valid !== 1'b0) fail("result_valid set by a win_done after ABORT");
+    stray_win_next = 1'b1;
+    stray_rec_next = 1'b1;
+    ticks(600);
+    if (result_valid !== 1'b0) fail("result_valid set by a win_done in IDLE");
+    if (state !== 2'(IDLE)) fail("a completion in IDLE left IDLE");
+    command(CMD_ARM);
+    stray_win_next = 1'b1;
+    tick();
+    expect_state(ARMED, "win_done in ARMED");
+    ticks(2);
+    if (result_valid !== 1'b0) fail("result_valid set by a win_done in ARMED");
+    wait_state(WAIT_TRIG, 100000, "enable after stray completions");
+    // An ABORT on the clock of win_done wins over it.
+    trig_next_sample = 1'b1;
+    wait_state(ACQUIRE, 5000, "trigger before a coincident abort");
+    ticks(2);
+    queued_cmd = CMD_ABORT;
+    tick();
+    win_done = 1'b1;
+    tick();
+    if (result_valid !== 1'b0) fail("result_valid set by a win_done on the clock of ABORT");
+    ticks(4);
     // SOFT_RESET from every state, IDLE included.
     command(CMD_SOFT_RESET);
     primed = 1'b1;
@@ -665,6 +721,7 @@ module tb_meas_ctrl;
     int end_clock;
     random_trig = 1'b1;
     auto_dones = 1'b1;
+    random_strays = 1'b1;
     prime_countdown = 0;
     end_clock = clock_index + clocks;
     while (clock_index < end_clock) begin
@@ -726,6 +783,9 @@ module tb_meas_ctrl;
         model.sw_set_acquire == 0)
       fail("software trigger request rules not exercised");
     if (model.auto_rearms == 0) fail("automatic re-arm never exercised");
+    for (int s = IDLE; s <= ARMED; s++)
+      if (model.stray_win[s] == 0 || model.stray_rec[s] == 0)
+        fail($sformatf("win_done or rec_done never given in %s", names[s]));
     $display("tb_meas_ctrl: transitions IDLE>ARMED %0d ARMED>WAIT %0d WAIT>ACQ %0d ACQ>IDLE %0d ",
              model.transitions[IDLE][ARMED], model.transitions[ARMED][WAIT_TRIG],
              model.transitions[WAIT_TRIG][ACQUIRE], model.transitions[ACQUIRE][IDLE]);
@@ -733,6 +793,9 @@ module tb_meas_ctrl;
              model.transitions[ACQUIRE][ARMED], model.abort_from[ARMED],
              model.abort_from[WAIT_TRIG], model.abort_from[ACQUIRE], model.soft_from[IDLE],
              model.soft_from[ARMED], model.soft_from[WAIT_TRIG], model.soft_from[ACQUIRE]);
+    $display("tb_meas_ctrl: win_done in IDLE %0d ARMED %0d, rec_done in IDLE %0d ARMED %0d",
+             model.stray_win[IDLE], model.stray_win[ARMED], model.stray_rec[IDLE],
+             model.stray_rec[ARMED]);
   endtask
 
   initial begin

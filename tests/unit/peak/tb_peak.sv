@@ -1,5 +1,6 @@
 // Unit bench for peak: final-sweep streams of 293 lags against an argmax model with the tie
-// rules of the specification; done latency, result hold between dones, soft and hard reset.
+// rules of the specification; done latency, result hold between dones, soft and hard reset,
+// ABORT in mid-sweep and on each clock from the last lag to done.
 `include "loran_delay_defs.vh"
 
 module tb_peak;
@@ -9,6 +10,7 @@ module tb_peak;
   localparam int VALUE_MAX = (1 << 25) - 1;
   localparam int VALUE_MIN = -(1 << 25);
   localparam int DONE_LATENCY_MAX = 4;
+  localparam int DONE_CLOCKS = 3;  // done follows the last lag by 3 clocks
   localparam int CYCLE_LIMIT = 2_000_000;
   localparam int FAIL_PRINT_MAX = 20;
 
@@ -23,6 +25,7 @@ module tb_peak;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic soft_reset = 1'b0;
+  logic abort = 1'b0;
   logic s_pk_valid = 1'b0;
   logic [8:0] s_pk_index = '0;
   logic [25:0] s_pk_value = '0;
@@ -41,7 +44,7 @@ module tb_peak;
       .clk         (clk),
       .rst_n       (rst_n),
       .soft_reset  (soft_reset),
-      .abort       (1'b0),
+      .abort       (abort),
       .s_pk_valid  (s_pk_valid),
       .s_pk_index  (s_pk_index),
       .s_pk_value  (s_pk_value),
@@ -90,6 +93,8 @@ module tb_peak;
   int sweep_count = 0;
   int done_count = 0;
   int oor_count = 0;
+  int aborts_dropped = 0;
+  int aborts_after_done = 0;
   int latency_min = 0;
   int latency_max = 0;
   bit checking = 1'b0;
@@ -257,6 +262,58 @@ module tb_peak;
     idle_bus();
   endtask
 
+  // A final sweep with an ABORT pulse on clock abort_clock, counted from the clock of lag 0.
+  // Up to the last lag (292) the pulse stands in for that lag and ends the stream, as corr
+  // masks its final-sweep stream on the abort clock and stops; after it, the pulse lands
+  // abort_clock - 292 clocks after the last lag. On the three clocks from the last lag to
+  // done the sweep is still in the pipeline and is dropped: no done, the results held. On
+  // the clock of done (3 clocks after the last lag) and later the sweep has been published.
+  task automatic sweep_abort(input int values[NUM_LAGS], input int abort_clock);
+    int after_last;
+    after_last = abort_clock - (NUM_LAGS - 1);
+    for (int kk = 0; kk < NUM_LAGS; kk++) begin
+      @(negedge clk);
+      if (kk == abort_clock) begin
+        idle_bus();
+        abort = 1'b1;
+        @(negedge clk);
+        abort = 1'b0;
+        aborts_dropped++;
+        return;
+      end
+      s_pk_valid = 1'b1;
+      s_pk_index = 9'(kk);
+      s_pk_value = 26'(values[kk]);
+      s_pk_first = (kk == 0);
+      s_pk_last  = (kk == NUM_LAGS - 1);
+    end
+    if (after_last >= DONE_CLOCKS) begin
+      pending_result = peak_model(values);
+      pending_last_cycle = int'(cycle);
+      pending = 1'b1;
+      sweep_count++;
+      aborts_after_done++;
+    end else begin
+      aborts_dropped++;
+    end
+    for (int d = 1; d <= after_last; d++) begin
+      @(negedge clk);
+      idle_bus();
+    end
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    idle_bus();
+  endtask
+
+  task automatic pulse_abort();
+    @(negedge clk);
+    idle_bus();
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
   task automatic spaced_sweep(input int values[NUM_LAGS]);
     sweep(values);
     // Final sweeps are at least a sample period apart less one sweep.
@@ -289,6 +346,9 @@ module tb_peak;
   endfunction
 
   int int_list_k[] = '{1, 2, 7, 73, 145, 146};
+  // Abort clocks from lag 0 of a final sweep: lag 0, mid-sweep, the lag before the last, the
+  // last lag (292), the two clocks after it, done (295) and the two clocks after done.
+  int int_list_abort[] = '{0, 150, 291, 292, 293, 294, 295, 296, 297};
 
   task automatic run_directed();
     int values[NUM_LAGS];
@@ -398,6 +458,22 @@ module tb_peak;
     repeat (3) @(negedge clk);
     pulse_soft_reset();
     idle(130);
+    // ABORT while idle keeps the results; no done follows.
+    pulse_abort();
+    idle(150);
+    // ABORT in mid-sweep, on the first and on the last lag, and on every clock from the last
+    // lag to two clocks past done. Each dropped sweep holds a far better peak than the sweep
+    // after it, which must be computed afresh.
+    foreach (int_list_abort[i]) begin
+      fill(values, 0);
+      values[MAX_LAG+int_list_abort[i]%97-40] = VALUE_MAX - i;
+      values[NUM_LAGS-1] = VALUE_MAX - 100;
+      sweep_abort(values, int_list_abort[i]);
+      idle(int'($urandom_range(110, 200)));
+      fill(values, -7);
+      values[MAX_LAG+i-5] = 300 + i;
+      spaced_sweep(values);
+    end
     // Back-to-back sweeps at the shortest spacing the stream allows.
     fill(values, 0);
     values[MAX_LAG+33] = 1;
@@ -419,6 +495,10 @@ module tb_peak;
       spaced_sweep(values);
       if (i % 37 == 36) begin
         pulse_soft_reset();
+        idle(int'($urandom_range(110, 200)));
+      end
+      if (i % 23 == 11) begin
+        sweep_abort(values, int'($urandom_range(NUM_LAGS - 4, NUM_LAGS + DONE_CLOCKS + 1)));
         idle(int'($urandom_range(110, 200)));
       end
     end
@@ -445,6 +525,14 @@ module tb_peak;
       fail($sformatf("%0d dones for %0d sweeps", done_count, sweep_count));
     if (sweep_count < 20) fail($sformatf("only %0d sweeps", sweep_count));
     if (test_case == "directed" && oor_count < 4) fail("out-of-range peaks not exercised");
+    if (test_case == "directed" && (aborts_dropped != 6 || aborts_after_done != 3))
+      fail($sformatf(
+           "%0d sweeps dropped and %0d published around an ABORT, expected 6 and 3",
+           aborts_dropped,
+           aborts_after_done
+           ));
+    $display("tb_peak: %0d sweeps dropped by an ABORT, %0d published before it", aborts_dropped,
+             aborts_after_done);
     $display(
         "MEASURE peak done latency (%s): min %0d max %0d clocks after the last lag over %0d sweeps",
         test_case, latency_min, latency_max, sweep_count);

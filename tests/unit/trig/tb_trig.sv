@@ -1,6 +1,7 @@
 // Unit bench for trig: a bit-exact model of the baseline and detector, the firing rules and
 // the tagged stream timing, run over directed cases and random and impulse-like streams with
-// random THRESH fields, channel enables, arm, software trigger and soft reset.
+// random THRESH fields, channel enables, arm, software trigger and soft reset, and ABORT or
+// soft reset pulses on the clocks around a sample's entry.
 `timescale 1ns / 1ps
 `include "loran_delay_defs.vh"
 
@@ -15,6 +16,7 @@ module tb_trig;
   logic        clk = 1'b0;
   logic        rst_n;
   logic        soft_reset;
+  logic        abort;
   logic        arm;
   logic [ 7:0] cfg_level;
   logic [ 7:0] cfg_hyst;
@@ -43,7 +45,7 @@ module tb_trig;
       .clk        (clk),
       .rst_n      (rst_n),
       .soft_reset (soft_reset),
-      .abort      (1'b0),
+      .abort      (abort),
       .arm        (arm),
       .cfg_level  (cfg_level),
       .cfg_hyst   (cfg_hyst),
@@ -85,6 +87,9 @@ module tb_trig;
   int     cov_blocked_masked = 0;
   int     cov_release = 0;
   int     cov_sample_count = 0;
+  int     cov_abort_dropped = 0;
+  int     cov_soft_dropped = 0;
+  int     cov_pulse_outside = 0;
 
   typedef struct {
     longint     due_cycle;
@@ -421,10 +426,118 @@ module tb_trig;
     send_quiet(3, 0, 0);
   endtask
 
+  // One sample with an ABORT or soft-reset pulse on the clock `offset` from its entry clock
+  // (-1 the clock before, 0 the entry clock, 1 the clock after, 2 the clock its tag is out).
+  // On the entry clock or the one after, a soft reset drops the sample's baseline update and
+  // trigger and an ABORT drops the trigger only; the sample is forwarded either way. With
+  // drop_enable, trig_enable falls with the pulse, as meas_ctrl leaves WAIT_TRIG on ABORT.
+  task automatic send_sample_pulsed(input logic [7:0] x0, input logic [7:0] x1,
+                                    input logic [1:0] err, input bit is_abort, input int offset,
+                                    input bit drop_enable);
+    tag_t tag;
+    bit   fired_before;
+    bit   in_race;
+    in_race = (offset == 0 || offset == 1);
+    tick(4);
+    check_state("before a pulsed sample");
+    if (offset < 0) begin
+      if (is_abort) abort = 1'b1;
+      else soft_reset = 1'b1;
+      if (drop_enable) trig_enable = 1'b0;
+      tick(1);
+      abort = 1'b0;
+      soft_reset = 1'b0;
+      if (!is_abort) model_reset();
+    end
+    s_valid = 1'b1;
+    s_x0 = x0;
+    s_x1 = x1;
+    s_err = err;
+    if (offset == 0) begin
+      if (is_abort) abort = 1'b1;
+      else soft_reset = 1'b1;
+    end
+    if (in_race && !is_abort) begin
+      // No baseline update, no trigger; the unit restarts from the reset state.
+      model_reset();
+      tag.x0 = x0;
+      tag.x1 = x1;
+      tag.err = err;
+      tag.trig = 1'b0;
+      tag.first = 2'b00;
+      cov_soft_dropped++;
+    end else begin
+      fired_before = model_fired;
+      tag = model_sample(x0, x1, err);
+      if (in_race && tag.trig) begin
+        // The trigger is dropped and so never fired: the flag stays as it was.
+        tag.trig = 1'b0;
+        tag.first = 2'b00;
+        model_fired = fired_before;
+        cov_abort_dropped++;
+      end else if (!in_race) cov_pulse_outside++;
+    end
+    tag.due_cycle = cycle + 3;
+    expected_q.push_back(tag);
+    cov_sample_count++;
+    if (offset == 0 && drop_enable) trig_enable = 1'b0;
+    tick(1);
+    s_valid = 1'b0;
+    s_x0 = 8'($urandom);
+    s_x1 = 8'($urandom);
+    s_err = 2'($urandom);
+    abort = 1'b0;
+    soft_reset = 1'b0;
+    if (offset >= 1) begin
+      if (offset == 2) tick(1);
+      if (is_abort) abort = 1'b1;
+      else soft_reset = 1'b1;
+      if (drop_enable) trig_enable = 1'b0;
+      tick(1);
+      abort = 1'b0;
+      soft_reset = 1'b0;
+      if (offset == 2 && !is_abort) model_reset();
+    end
+    tick(GAP_MIN - 5 - ((offset >= 1) ? offset : 0) + int'($urandom_range(0, GAP_SPREAD)));
+  endtask
+
+  // ABORT and soft reset around the entry of a crossing sample, and of a software-triggered
+  // one. After a dropped trigger the fired flag is still clear: with the enable kept high the
+  // next crossing fires.
+  task automatic case_pulse_races();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = -1; offset <= 2; offset++) begin
+        for (int drop = 0; drop < 2; drop++) begin
+          set_thresh(24, 6, 3);
+          cfg_ch_en   = 2'b11;
+          trig_enable = 1'b1;
+          sw_trig_req = 1'b0;
+          send_quiet(3, 10, -10);
+          pulse_arm();
+          send_quiet(2, 10, -10);
+          send_sample_pulsed(8'sd90, -8'sd60, 2'b01, kind == 0, offset, drop == 1);
+          send_quiet(3, 10, -10);
+          trig_enable = 1'b1;
+          send_sample(8'sd10, 8'sd100, 2'b00);
+          send_quiet(3, 10, -10);
+          // A software-triggered sample with no crossing.
+          pulse_arm();
+          trig_enable = 1'b1;
+          sw_trig_req = 1'b1;
+          send_sample_pulsed(8'sd12, -8'sd9, 2'b10, kind == 0, offset, drop == 1);
+          trig_enable = 1'b1;
+          send_quiet(2, 10, -10);
+          sw_trig_req = 1'b0;
+        end
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin
     rst_n = 1'b0;
     soft_reset = 1'b0;
+    abort = 1'b0;
     arm = 1'b0;
     trig_enable = 1'b0;
     sw_trig_req = 1'b0;
@@ -446,6 +559,7 @@ module tb_trig;
     case_sw_trigger();
     case_once_per_arm_and_enable();
     case_soft_reset();
+    case_pulse_races();
 
     for (int segment = 0; segment < RANDOM_SEGMENTS; segment++) begin
       random_thresh();
@@ -470,8 +584,18 @@ module tb_trig;
     if (cov_blocked_disabled == 0) fail("cover: no crossing while disabled");
     if (cov_blocked_masked == 0) fail("cover: no crossing on a disabled channel");
     if (cov_release == 0) fail("cover: no detector release");
+    // Two pulse kinds, two race clocks, enable kept or dropped, a crossing and a software
+    // trigger: 8 samples of each kind land in the race.
+    if (cov_abort_dropped != 8)
+      fail($sformatf("cover: %0d triggers dropped by an ABORT pulse, expected 8", cov_abort_dropped
+           ));
+    if (cov_soft_dropped != 8)
+      fail($sformatf("cover: %0d samples dropped by a soft reset, expected 8", cov_soft_dropped));
+    if (cov_pulse_outside == 0) fail("cover: no pulse outside a sample's two entry clocks");
     $display("trig_unit: %0d samples, triggers ch0 %0d ch1 %0d both %0d sw %0d", cov_sample_count,
              cov_fire_ch0, cov_fire_ch1, cov_fire_both, cov_fire_sw);
+    $display("trig_unit: triggers dropped by ABORT %0d, samples dropped by soft reset %0d",
+             cov_abort_dropped, cov_soft_dropped);
     if (error_count == 0) $display("PASS trig_unit");
     else $display("FAIL trig_unit: %0d errors", error_count);
     $finish;
