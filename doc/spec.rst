@@ -279,7 +279,8 @@ reset on a sample's entry clock or the clock after drops that sample's baseline 
 trigger; the sample is still forwarded, untagged. An ABORT pulse on either of those clocks
 drops the trigger only (the enable was sampled before the measurement ended; a tag emerging
 after the abort would start a window in IDLE). An arm on the clock a fire is decided clears
-the fired flag; that fire belongs to the previous arm.
+the fired flag; that fire belongs to the previous arm. A trigger dropped by ABORT or soft
+reset does not set the fired flag.
 
 5.3 Ports
 ---------
@@ -319,8 +320,8 @@ the pointer, which wraps at 2048. Let a0 be the first sample written after ARM.
 
 On the trigger sample T (written at address ``wT``) the record start is fixed at
 ``start = (wT - PRETRIG) mod 2048``, and exactly 2048 - PRETRIG pairs are written from T on,
-T included; then the pointer stops and the record is complete (``rec_done`` pulse,
-``rec_valid`` high). The trigger is enabled only once PRETRIG samples were written since ARM,
+T included; then the pointer stops and the record is complete (``rec_done`` pulse on the
+clock after the last pair is written, ``rec_valid`` high). The trigger is enabled only once PRETRIG samples were written since ARM,
 so every pair of the record belongs to this measurement, and the post-trigger writes never
 reach ``start``: no overrun.
 
@@ -545,8 +546,13 @@ and soft reset; an automatic re-arm keeps it, so the host can read a result whil
 measurement runs. (Result overrun is flagged by ``apb_regs``, section 10.)
 
 A SOFT_RESET command reaches ``adc_if``, ``trig``, ``capbuf``, ``corr`` and ``peak`` as a
-one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes. The
-``abort`` pulse reaches ``trig``, ``capbuf``, ``corr`` and ``peak``.
+one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes. The ABORT
+command reaches ``trig``, ``capbuf``, ``corr`` and ``peak`` as a one-clock ``abort`` pulse 2
+clocks after the APB write completes, with ``trig_enable`` low from the same clock: an ABORT
+that completes at phase SAMPLE_PHASE or earlier drops that period's trigger, one that
+completes at SAMPLE_PHASE + 1 or later lets it stand (and stops the window it started).
+``win_done`` and ``rec_done`` count towards leaving ACQUIRE from the trigger clock on; one
+seen before the trigger is ignored.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning

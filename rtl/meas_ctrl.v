@@ -141,7 +141,7 @@ module meas_ctrl (
     if (state_next == STATE_IDLE || arm_next) begin
       win_seen_next = 1'b0;
       rec_seen_next = 1'b0;
-    end else if (is_wait_trig || is_acquire) begin
+    end else if (is_acquire || (is_wait_trig && tagged_trigger)) begin
       win_seen_next = win_done_any;
       rec_seen_next = rec_done_any;
     end
