@@ -24,6 +24,7 @@ TESTS :=
 include $(sort $(wildcard tests/*/test.mk tests/unit/*/test.mk))
 include formal/formal.mk
 include tests/mutants/mutants.mk
+include tests/coverage.mk
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Itests/common \
