@@ -72,6 +72,10 @@ top_resets          hard reset and soft reset in mid-frame; re-arm; start period
 top_stats           fixed-seed run of noisy impulse pairs: share of cases whose lag equals
                     the model's (target at least 95 %), every miss printed
 top_regs            every PSLVERR rule of the register map through the top level
+abort_race          ABORT completing on each clock around a software trigger's tagged sample
+                    (trigger stopped or tagged, never a result or record); a record that
+                    completes before its window (PRETRIG 1500, W 600): record, 293 values
+                    and peak against a bench model
 top_aborts          ABORT completing on each phase around the trigger sample and around the
                     end of the last sweep: no result, no record, no RESULT or RECORD
                     interrupt, readback refused, earlier results kept; a normal measurement
@@ -122,7 +126,18 @@ apb_regs    APB handshake: PSLVERR only with PREADY in the access phase, at most
             wait states, PRDATA 0 on errors, refused writes have no effect
 ==========  ===================================================================
 
-5. Mutants
+5. Coverage
+===========
+
+``make coverage`` builds every test with Verilator's line and branch instrumentation and the
+checkers' cover properties, runs them, merges the data with ``verilator_coverage`` and counts
+the points per RTL source line (each unit once, whatever its instances). It fails under 90 %
+of the lines or of the branches of ``rtl/``, on any cover property never hit and not waived in
+``tests/coverage_waivers.txt`` (each waiver with its reason), or on any failing test.
+``top_stats`` is left out of the coverage run (it is the slowest test and adds no point);
+the summary says so.
+
+6. Mutants
 ==========
 
 ``make mutants`` plants 30 deliberate one-line faults, each in a copy of the tree, never in
@@ -133,7 +148,7 @@ its test runs to a failure (a FAIL line, an assertion error or the cycle watchdo
 failure or a wall-clock time-out is an error. Two survivors are waived as equivalent, each
 with its reason in the table.
 
-6. Measured targets
+7. Measured targets
 ===================
 
 The targets are the requirements' figures; the README lists the measured figure next to each.
