@@ -38,6 +38,11 @@ module adc_if_chk #(
   logic [SINCE_WIDTH-1:0] since_start;
   logic cut_seen;
   logic in_frame;
+  localparam int PHASE_WIDTH = $clog2(SAMPLE_DIV);
+  logic [PHASE_WIDTH-1:0] model_phase;
+  logic start_model;
+  logic sclk_model;
+  logic valid_model;
 
   assign start_rise = start0 && !start_prev;
   assign in_frame   = (int'(phase) < SAMPLE_PHASE);
@@ -63,15 +68,46 @@ module adc_if_chk #(
     end
   end
 
-  // Start lines: both channels together, the first on the edge after reset release, then
-  // exactly every SAMPLE_DIV clocks, each pulse exactly START_CLOCKS clocks long.
-  property p_starts_together;
-    @(posedge clk) disable iff (!rst_n) start0 == start1;
-  endproperty
-  a_starts_together :
-  assert property (p_starts_together)
-  else $error("adc_if: start lines differ");
+  // Output schedule of the specification's timebase, kept here from the reset alone: in the
+  // cycle after an edge of phase p, both start lines are high for p in 0..3, sclk for p mod 4
+  // in 2..3, and the strobe for p = SAMPLE_PHASE.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_phase <= '0;
+      start_model <= 1'b0;
+      sclk_model  <= 1'b0;
+      valid_model <= 1'b0;
+    end else begin
+      model_phase <= (model_phase == PHASE_WIDTH'(SAMPLE_DIV - 1)) ? '0 : model_phase + 1'b1;
+      start_model <= (int'(model_phase) < START_CLOCKS);
+      sclk_model  <= model_phase[1];
+      valid_model <= (int'(model_phase) == SAMPLE_PHASE);
+    end
+  end
 
+  property p_start_lines;
+    @(posedge clk) disable iff (!rst_n) (start0 == start_model) && (start1 == start_model);
+  endproperty
+  a_start_lines :
+  assert property (p_start_lines)
+  else $error("adc_if: start lines %b%b, the timebase gives %b", start1, start0, start_model);
+
+  property p_sclk_schedule;
+    @(posedge clk) disable iff (!rst_n) sclk == sclk_model;
+  endproperty
+  a_sclk_schedule :
+  assert property (p_sclk_schedule)
+  else $error("adc_if: sclk %b, the timebase gives %b", sclk, sclk_model);
+
+  property p_strobe_schedule;
+    @(posedge clk) disable iff (!rst_n) sample_valid == valid_model;
+  endproperty
+  a_strobe_schedule :
+  assert property (p_strobe_schedule)
+  else $error("adc_if: sample strobe %b, the timebase gives %b", sample_valid, valid_model);
+
+  // Start lines: the first on the edge after reset release, then exactly every SAMPLE_DIV
+  // clocks, each pulse exactly START_CLOCKS clocks long.
   property p_first_start;
     @(posedge clk) disable iff (!rst_n) $rose(
         rst_n

@@ -75,12 +75,13 @@ module apb_slave_chk #(
   assert property (p_error_reads_zero)
   else $error("APB: PRDATA not 0 on an error or a write");
 
-  // Cover points: a wait state, an error response, a back-to-back transfer.
+  // Cover points: a wait state, an error response, a back-to-back transfer (the next setup
+  // phase on the clock after a completion).
   c_wait_state :
   cover property (@(posedge clk) disable iff (!rst_n) access_wait);
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) access_phase && pready && pslverr);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) (access_phase && pready) ##1 access_phase);
+  cover property (@(posedge clk) disable iff (!rst_n) (access_phase && pready) ##1 setup_phase);
 
 endmodule

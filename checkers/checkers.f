@@ -13,3 +13,7 @@ checkers/meas_ctrl_chk.sv
 checkers/meas_ctrl_bind.sv
 checkers/apb_slave_chk.sv
 checkers/apb_regs_bind.sv
+checkers/apb_regs_rules_chk.sv
+checkers/apb_regs_rules_bind.sv
+checkers/loran_delay_chk.sv
+checkers/loran_delay_bind.sv

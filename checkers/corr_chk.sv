@@ -62,6 +62,7 @@ module corr_chk #(
   logic        primed_seen;
   logic        strobe_seen;
   logic [ 9:0] strobe_gap;
+  logic        window_live;
   wire         last_sweep = sweep_open && (sweeps_left == 11'd0);
 
   always_ff @(posedge clk) begin
@@ -74,7 +75,10 @@ module corr_chk #(
       primed_seen <= 1'b0;
       strobe_seen <= 1'b0;
       strobe_gap  <= 10'd0;
+      window_live <= 1'b0;
     end else begin
+      if (kill || win_done) window_live <= 1'b0;
+      else if (win_start) window_live <= 1'b1;
       if (win_start) begin
         sweeps_left <= cfg_window - 11'd1;
         window_w    <= cfg_window;
@@ -150,24 +154,29 @@ module corr_chk #(
   assert property (p_busy_rise)
   else $error("corr: busy without a trigger sample");
 
+  logic kill_prev_reg;
+  always_ff @(posedge clk) kill_prev_reg <= kill;
+  // A disjunction after a multi-clock antecedent is not evaluated by the simulator, so each
+  // such consequent is a named signal.
+  wire busy_end = win_done || kill || kill_prev_reg;
+
   property p_busy_fall;
-    @(posedge clk) disable iff (!rst_n) $fell(
-        busy
-    ) |-> (win_done || kill || $past(
-        kill
-    ));
+    @(posedge clk) disable iff (!rst_n) busy ##1 !busy |-> busy_end;
   endproperty
   a_busy_fall :
   assert property (p_busy_fall)
   else $error("corr: busy fell without win_done, abort or soft reset");
 
-  property p_kill_masks;
+  // The final-sweep stream and win_done belong to a live window: started, not yet done, and
+  // not stopped, not even on the clock of the abort or soft reset that stops it (peak and
+  // meas_ctrl would otherwise complete a stopped window).
+  property p_results_in_live_window;
     @(posedge clk) disable iff (!rst_n)
-      kill |-> !m_pk_valid && !m_pk_first && !m_pk_last && !win_done;
+      (m_pk_valid || m_pk_first || m_pk_last || win_done) |-> window_live && !kill;
   endproperty
-  a_kill_masks :
-  assert property (p_kill_masks)
-  else $error("corr: final-sweep stream or win_done on the clock of abort or soft reset");
+  a_results_in_live_window :
+  assert property (p_results_in_live_window)
+  else $error("corr: final-sweep stream or win_done outside a live window");
 
   property p_kill_stops;
     @(posedge clk) disable iff (!rst_n) kill |=> !busy && !acc_wr_valid && !m_pk_valid && !win_done;

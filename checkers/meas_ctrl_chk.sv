@@ -1,5 +1,6 @@
 // Bound checker of meas_ctrl: legal states and transitions of the state table, each with its
-// cause, trigger enable only in WAIT_TRIG, and one-clock datapath pulses.
+// cause, the trigger enable against a sample count since the arm, the armed flag against the
+// pulses that start and end a measurement, and one-clock datapath pulses.
 `include "loran_delay_defs.vh"
 
 module meas_ctrl_chk (
@@ -31,6 +32,18 @@ module meas_ctrl_chk (
   localparam logic [1:0] ARMED = `LD_STATE_ARMED;
   localparam logic [1:0] WAIT_TRIG = `LD_STATE_WAIT_TRIG;
   localparam logic [1:0] ACQUIRE = `LD_STATE_ACQUIRE;
+
+  // Tagged samples since the arm pulse, saturating: the pairs capbuf writes from pointer 0.
+  // The sample on the arm pulse's own clock is not one of them.
+  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
+  logic [15:0] since_arm_reg;
+  wire [15:0] since_arm = arm ? 16'd0 : since_arm_reg;
+  wire enable_ready = primed && (since_arm >= cfg_holdoff) && (since_arm >= {5'd0, cfg_pretrig});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || arm) since_arm_reg <= 16'd0;
+    else if (s_valid && since_arm_reg != COUNT_MAX) since_arm_reg <= since_arm_reg + 16'd1;
+  end
 
   property p_state_known;
     @(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -76,7 +89,9 @@ module meas_ctrl_chk (
 
   property p_enable_cause;
     @(posedge clk) disable iff (!rst_n) state == ARMED ##1 state == WAIT_TRIG |-> $past(
-        primed && n_arm >= cfg_holdoff && n_arm >= {5'd0, cfg_pretrig}
+        enable_ready
+    ) && $past(
+        n_arm == since_arm
     );
   endproperty
   a_enable_cause :
@@ -92,9 +107,15 @@ module meas_ctrl_chk (
   assert property (p_acquire_cause)
   else $error("meas_ctrl: ACQUIRE without a tagged trigger");
 
+  // A disjunction after a multi-clock antecedent is not evaluated by the simulator, so each
+  // such consequent is a named signal.
+  wire  measurement_end = soft_reset || abort || meas_done;
+  logic tagged_trigger_prev_reg;
+  always_ff @(posedge clk) tagged_trigger_prev_reg <= s_valid && s_trig;
+  wire enable_end = tagged_trigger_prev_reg || abort || soft_reset;
+
   property p_idle_entry_cause;
-    @(posedge clk) disable iff (!rst_n) state != IDLE ##1 state == IDLE |->
-      soft_reset || abort || meas_done;
+    @(posedge clk) disable iff (!rst_n) state != IDLE ##1 state == IDLE |-> measurement_end;
   endproperty
   a_idle_entry_cause :
   assert property (p_idle_entry_cause)
@@ -125,20 +146,48 @@ module meas_ctrl_chk (
   assert property (p_abort_to_idle)
   else $error("meas_ctrl: abort command while armed did not return to IDLE");
 
-  // Outputs derived from the state
-  property p_trig_enable;
-    @(posedge clk) disable iff (!rst_n) trig_enable == (state == WAIT_TRIG);
+  // Trigger enable: rises only once HOLDOFF and PRETRIG samples are counted since the arm and
+  // the history is primed, follows that condition on the next clock, and ends only with a
+  // tagged trigger, an abort or a soft reset.
+  property p_enable_rise;
+    @(posedge clk) disable iff (!rst_n) !trig_enable ##1 trig_enable |-> $past(
+        enable_ready
+    );
   endproperty
-  a_trig_enable :
-  assert property (p_trig_enable)
-  else $error("meas_ctrl: trig_enable outside WAIT_TRIG or missing in it");
+  a_enable_rise :
+  assert property (p_enable_rise)
+  else $error("meas_ctrl: trig_enable rose before HOLDOFF, PRETRIG or priming");
 
-  property p_armed;
-    @(posedge clk) disable iff (!rst_n) armed == (state != IDLE);
+  property p_enable_prompt;
+    @(posedge clk) disable iff (!rst_n)
+      (state == ARMED && enable_ready && !cmd_abort && !cmd_soft_reset) |=> trig_enable;
   endproperty
-  a_armed :
-  assert property (p_armed)
-  else $error("meas_ctrl: armed differs from state != IDLE");
+  a_enable_prompt :
+  assert property (p_enable_prompt)
+  else $error("meas_ctrl: trig_enable not raised the clock after its conditions were met");
+
+  property p_enable_fall;
+    @(posedge clk) disable iff (!rst_n) trig_enable ##1 !trig_enable |-> enable_end;
+  endproperty
+  a_enable_fall :
+  assert property (p_enable_fall)
+  else $error("meas_ctrl: trig_enable fell without a tagged trigger, abort or soft reset");
+
+  // armed, which locks the configuration, starts only with an arm pulse and ends only with
+  // an abort, a soft reset or a completed measurement.
+  property p_armed_rise;
+    @(posedge clk) disable iff (!rst_n) !armed ##1 armed |-> arm;
+  endproperty
+  a_armed_rise :
+  assert property (p_armed_rise)
+  else $error("meas_ctrl: armed rose without an arm pulse");
+
+  property p_armed_fall;
+    @(posedge clk) disable iff (!rst_n) armed ##1 !armed |-> measurement_end;
+  endproperty
+  a_armed_fall :
+  assert property (p_armed_fall)
+  else $error("meas_ctrl: armed fell without abort, soft reset or completion");
 
   property p_sw_trig_only_armed;
     @(posedge clk) disable iff (!rst_n) sw_trig_req |-> state != IDLE;
@@ -208,7 +257,8 @@ module meas_ctrl_chk (
   c_trigger :
   cover property (@(posedge clk) disable iff (!rst_n) state == WAIT_TRIG ##1 state == ACQUIRE);
   c_finish :
-  cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 state == IDLE && meas_done);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == ACQUIRE ##1 state == IDLE && meas_done);
   c_rearm :
   cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 state == ARMED);
   c_abort_armed :

@@ -5,6 +5,7 @@ bind peak peak_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .soft_reset   (soft_reset),
+    .abort        (abort),
     .s_pk_valid   (s_pk_valid),
     .s_pk_index   (s_pk_index),
     .s_pk_value   (s_pk_value),

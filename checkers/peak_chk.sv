@@ -1,12 +1,14 @@
 // Checker for peak: the incoming final-sweep stream as assumptions made visible, and the
 // result rules: stable except on done, lag in range, OOR iff the lag is at an end, done only
-// after a sweep's last lag, the reported value the sweep's largest and its neighbours R[k+-1].
+// after a sweep's last lag, the reported lag the sweep's argmax under the tie rule (smaller
+// |k| wins, -k before +k) with its value and neighbours R[k+-1].
 module peak_chk #(
     parameter int MAX_LAG = 146
 ) (
     input logic        clk,
     input logic        rst_n,
     input logic        soft_reset,
+    input logic        abort,
     input logic        s_pk_valid,
     input logic [ 8:0] s_pk_index,
     input logic [25:0] s_pk_value,
@@ -32,7 +34,7 @@ module peak_chk #(
   localparam int NUM_LAGS = 2 * MAX_LAG + 1;
 
   // Largest value of the sweep in progress and of the last complete one; a sweep counts as
-  // complete when its first lag came after the last soft reset.
+  // complete when its first lag came after the last soft reset or abort.
   logic               rst_n_prev;
   logic               soft_reset_prev;
   logic               sweep_open;
@@ -47,6 +49,11 @@ module peak_chk #(
   logic        [25:0] winner_value;
   logic        [25:0] winner_prev;
   logic        [25:0] winner_next;
+  // The winner so far of the sweep in progress, and of the last complete sweep, under the
+  // tie rule.
+  int                 run_index;
+  logic        [25:0] run_value;
+  int                 expected_index;
 
   assign lag_at_end = ($signed(result_lag) == LAG_MIN) || ($signed(result_lag) == LAG_MAX);
 
@@ -56,7 +63,7 @@ module peak_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
+    if (!rst_n || soft_reset || abort) begin
       sweep_open <= 1'b0;
     end else if (s_pk_valid && s_pk_first) begin
       sweep_open <= 1'b1;
@@ -74,6 +81,32 @@ module peak_chk #(
     if (winner_index >= 1 && winner_index < NUM_LAGS) winner_prev = final_values[winner_index-1];
     if (winner_index >= 0 && winner_index < NUM_LAGS - 1) begin
       winner_next = final_values[winner_index+1];
+    end
+  end
+
+  function automatic int lag_magnitude(input int index);
+    return (index < MAX_LAG) ? MAX_LAG - index : index - MAX_LAG;
+  endfunction
+
+  // Lags in sweep order: a later lag wins only with a larger value, or an equal one at a
+  // strictly smaller |k|; so of -k and +k with equal values, -k (visited first) stays.
+  wire run_replace = s_pk_first || ($signed(
+      s_pk_value
+  ) > $signed(
+      run_value
+  )) || (s_pk_value == run_value && lag_magnitude(
+      int'(s_pk_index)
+  ) < lag_magnitude(
+      run_index
+  ));
+
+  always_ff @(posedge clk) begin
+    if (s_pk_valid) begin
+      if (run_replace) begin
+        run_index <= int'(s_pk_index);
+        run_value <= s_pk_value;
+      end
+      if (s_pk_last) expected_index <= run_replace ? int'(s_pk_index) : run_index;
     end
   end
 
@@ -130,8 +163,8 @@ module peak_chk #(
   assert property (p_consecutive)
   else $error("peak: stream index %0d does not follow the previous clock's", s_pk_index);
 
-  // Results: updated only with done, cleared by hard and soft reset, lag inside the range, OOR exactly
-  // at the ends of the range.
+  // Results: updated only with done, cleared by hard and soft reset, lag inside the range,
+  // OOR exactly at the ends of the range.
   property p_results_hold;
     @(posedge clk) disable iff (!rst_n) (!done && rst_n_prev && !soft_reset_prev) |-> ($stable(
         result_lag
@@ -200,8 +233,8 @@ module peak_chk #(
   else $error("peak: done without s_pk_last in the %0d clocks before", DONE_MAX_LATENCY);
 
   property p_done_for_sweep;
-    @(posedge clk) disable iff (!rst_n || soft_reset) (s_pk_valid && s_pk_last && sweep_open)
-      |-> ##[1:DONE_MAX_LATENCY] done;
+    @(posedge clk) disable iff (!rst_n || soft_reset || abort)
+      (s_pk_valid && s_pk_last && sweep_open) |-> ##[1:DONE_MAX_LATENCY] done;
   endproperty
   a_done_for_sweep :
   assert property (p_done_for_sweep)
@@ -221,6 +254,22 @@ module peak_chk #(
             result_value
         ),
         sweep_max_final
+    );
+
+  property p_done_tie_rule;
+    @(posedge clk) disable iff (!rst_n) done |-> (int'($signed(
+        result_lag
+    )) + MAX_LAG == expected_index);
+  endproperty
+  a_done_tie_rule :
+  assert property (p_done_tie_rule)
+  else
+    $error(
+        "peak: result_lag %0d, the sweep's winner under the tie rule is lag %0d",
+        $signed(
+            result_lag
+        ),
+        expected_index - MAX_LAG
     );
 
   property p_done_neighbours;

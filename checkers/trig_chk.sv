@@ -131,12 +131,17 @@ module trig_chk (
   assert property (p_trig_has_cause)
   else $error("trig: trigger with neither a crossing nor a software request");
 
+  // The mask names a crossing, not a level: the channel's detector was inactive before the
+  // trigger sample's update (the clock before the tag) and active after it (on the tag).
   property p_first_is_rise;
-    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> (m_first & ~active) == 2'b00;
+    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> ((m_first & ~active) == 2'b00) &&
+      ((m_first & $past(
+        active
+    )) == 2'b00);
   endproperty
   a_first_is_rise :
   assert property (p_first_is_rise)
-  else $error("trig: first-channel mask names a channel whose detector is not active");
+  else $error("trig: first-channel mask names a channel that did not cross on this sample");
 
   property p_base_range;
     @(posedge clk) disable iff (!rst_n) $signed(
@@ -150,7 +155,8 @@ module trig_chk (
   else $error("trig: baseline outside the range of the samples");
 
   property p_soft_reset_clears;
-    @(posedge clk) disable iff (!rst_n) soft_reset |=> base0 == 16'd0 && base1 == 16'd0 && active == 2'b00;
+    @(posedge clk) disable iff (!rst_n)
+      soft_reset |=> base0 == 16'd0 && base1 == 16'd0 && active == 2'b00;
   endproperty
   a_soft_reset_clears :
   assert property (p_soft_reset_clears)

@@ -1,0 +1,291 @@
+// Register-rule checker of apb_regs: refused accesses (unmapped, unaligned, read-only, locked
+// while armed, bad values, readback not allowed) and no effect of a refused write; every
+// configuration register and command changes only by an accepted write, to the merged value.
+`include "loran_delay_defs.vh"
+
+module apb_regs_rules_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        armed,
+    input logic        rec_valid,
+    input logic        result_valid,
+    input logic        cmd_arm,
+    input logic        cmd_abort,
+    input logic        cmd_soft_reset,
+    input logic        cmd_sw_trig,
+    input logic        cfg_auto_rearm,
+    input logic [ 1:0] cfg_ch_en,
+    input logic [ 7:0] cfg_level,
+    input logic [ 7:0] cfg_hyst,
+    input logic [ 3:0] cfg_shift,
+    input logic [15:0] cfg_holdoff,
+    input logic [10:0] cfg_pretrig,
+    input logic [10:0] cfg_window,
+    input logic [10:0] buf_index,
+    input logic [ 8:0] corr_index,
+    // internal: the interrupt enable register
+    input logic [ 3:0] irq_enable
+);
+
+  localparam logic [11:0] LAST_OFFSET = `LD_REG_CORR_DATA;
+
+  wire setup_phase = psel && !penable;
+  wire complete = psel && penable && pready;
+  wire accepted = complete && !pslverr;
+  wire unmapped = (paddr[1:0] != 2'b00) || (paddr > LAST_OFFSET);
+  wire read_only = (paddr == `LD_REG_ID) ||
+      (paddr >= `LD_REG_RESULT_LAG && paddr <= `LD_REG_LIVE) ||
+      (paddr == `LD_REG_BUF_DATA) || (paddr == `LD_REG_CORR_DATA);
+  wire locked = (paddr == `LD_REG_THRESH) || (paddr == `LD_REG_HOLDOFF) ||
+      (paddr == `LD_REG_PRETRIG) || (paddr == `LD_REG_WINDOW);
+  wire fetched = (paddr == `LD_REG_BUF_DATA) || (paddr == `LD_REG_CORR_DATA);
+
+  // Write values after the byte-lane merge with the register's current value.
+  wire [31:0] lanes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [31:0] set_bits = pwdata & lanes;
+  wire [31:0] ctrl_word = {22'd0, cfg_ch_en, 3'd0, cfg_auto_rearm, 4'd0};
+  wire [31:0] thresh_word = {12'd0, cfg_shift, cfg_hyst, cfg_level};
+  wire [31:0] ctrl_merged = set_bits | (ctrl_word & ~lanes);
+  wire [31:0] thresh_merged = set_bits | (thresh_word & ~lanes);
+  wire [31:0] holdoff_merged = set_bits | ({16'd0, cfg_holdoff} & ~lanes);
+  wire [31:0] pretrig_merged = set_bits | ({21'd0, cfg_pretrig} & ~lanes);
+  wire [31:0] window_merged = set_bits | ({21'd0, cfg_window} & ~lanes);
+  wire [31:0] irq_enable_merged = set_bits | ({28'd0, irq_enable} & ~lanes);
+  wire [31:0] buf_index_merged = set_bits | ({21'd0, buf_index} & ~lanes);
+  wire [31:0] corr_index_merged = set_bits | ({23'd0, corr_index} & ~lanes);
+
+  wire [7:0] merged_level = thresh_merged[`LD_THRESH_LEVEL_MSB:`LD_THRESH_LEVEL_LSB];
+  wire [7:0] merged_hyst = thresh_merged[`LD_THRESH_HYST_MSB:`LD_THRESH_HYST_LSB];
+  wire value_bad = ((paddr == `LD_REG_THRESH) && (merged_level == 8'd0 ||
+      merged_hyst >= merged_level)) ||
+      ((paddr == `LD_REG_WINDOW) && (window_merged == 32'd0 ||
+      window_merged > `LD_WINDOW_MAX)) ||
+      ((paddr == `LD_REG_PRETRIG) && (pretrig_merged >= `LD_BUF_DEPTH)) ||
+      ((paddr == `LD_REG_BUF_INDEX) && (buf_index_merged >= `LD_BUF_DEPTH)) ||
+      ((paddr == `LD_REG_CORR_INDEX) && (corr_index_merged >= `LD_NUM_LAGS));
+
+  // Of several command bits in one write only the first of SOFT_RESET, ABORT, ARM, SW_TRIG
+  // acts; the vector is {soft reset, abort, arm, sw trig}.
+  wire [3:0] ctrl_command = set_bits[`LD_CTRL_SOFT_RESET] ? 4'b1000 :
+      set_bits[`LD_CTRL_ABORT] ? 4'b0100 : set_bits[`LD_CTRL_ARM] ? 4'b0010 :
+      set_bits[`LD_CTRL_SW_TRIG] ? 4'b0001 : 4'b0000;
+  wire ctrl_write_ok = accepted && pwrite && (paddr == `LD_REG_CTRL);
+
+  // Observers. "Armed" for the register rules starts on the clock after an ARM write
+  // completes; readback is refused from the clock after a SOFT_RESET write completes.
+  logic run_prev_reg;
+  logic write_ok_reg;
+  logic read_ok_reg;
+  logic [11:0] done_addr_reg;
+  logic [3:0] command_reg;
+  logic arm_written_reg;
+  logic soft_reset_written_reg;
+  logic locked_setup_reg;
+  logic rec_valid_setup_reg;
+  logic result_valid_setup_reg;
+  logic soft_reset_setup_reg;
+  logic [31:0] merged_reg;
+
+  always_ff @(posedge clk) begin
+    run_prev_reg <= rst_n;
+    if (!rst_n) begin
+      write_ok_reg           <= 1'b0;
+      read_ok_reg            <= 1'b0;
+      command_reg            <= 4'b0000;
+      arm_written_reg        <= 1'b0;
+      soft_reset_written_reg <= 1'b0;
+    end else begin
+      write_ok_reg           <= accepted && pwrite;
+      read_ok_reg            <= accepted && !pwrite;
+      command_reg            <= ctrl_write_ok ? ctrl_command : 4'b0000;
+      arm_written_reg        <= ctrl_write_ok && ctrl_command == 4'b0010;
+      soft_reset_written_reg <= ctrl_write_ok && ctrl_command == 4'b1000;
+    end
+    done_addr_reg <= paddr;
+    case (paddr)
+      `LD_REG_CTRL:       merged_reg <= ctrl_merged;
+      `LD_REG_THRESH:     merged_reg <= thresh_merged;
+      `LD_REG_HOLDOFF:    merged_reg <= holdoff_merged;
+      `LD_REG_PRETRIG:    merged_reg <= pretrig_merged;
+      `LD_REG_WINDOW:     merged_reg <= window_merged;
+      `LD_REG_IRQ_ENABLE: merged_reg <= irq_enable_merged;
+      `LD_REG_BUF_INDEX:  merged_reg <= buf_index_merged;
+      default:            merged_reg <= corr_index_merged;
+    endcase
+    if (setup_phase) begin
+      locked_setup_reg       <= armed || arm_written_reg;
+      rec_valid_setup_reg    <= rec_valid;
+      result_valid_setup_reg <= result_valid;
+      soft_reset_setup_reg   <= soft_reset_written_reg;
+    end
+  end
+
+  function automatic logic wrote(input logic [11:0] offset);
+    return write_ok_reg && done_addr_reg == offset;
+  endfunction
+
+  // Refused accesses
+  property p_unmapped_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && unmapped) |-> pslverr;
+  endproperty
+  a_unmapped_refused :
+  assert property (p_unmapped_refused)
+  else $error("apb_regs: unmapped or unaligned address 0x%03h not refused", paddr);
+
+  property p_read_only_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && pwrite && read_only) |-> pslverr;
+  endproperty
+  a_read_only_refused :
+  assert property (p_read_only_refused)
+  else $error("apb_regs: write to read-only 0x%03h not refused", paddr);
+
+  property p_locked_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && pwrite && locked && locked_setup_reg) |->
+      pslverr;
+  endproperty
+  a_locked_refused :
+  assert property (p_locked_refused)
+  else $error("apb_regs: write to locked 0x%03h while armed not refused", paddr);
+
+  property p_value_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && pwrite && value_bad) |-> pslverr;
+  endproperty
+  a_value_refused :
+  assert property (p_value_refused)
+  else
+    $error("apb_regs: illegal value %h (strobes %b) to 0x%03h not refused", pwdata, pstrb, paddr);
+
+  property p_buf_read_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && !pwrite && paddr == `LD_REG_BUF_DATA &&
+      (locked_setup_reg || !rec_valid_setup_reg || soft_reset_setup_reg)) |-> pslverr;
+  endproperty
+  a_buf_read_refused :
+  assert property (p_buf_read_refused)
+  else $error("apb_regs: BUF_DATA read while armed or with no record not refused");
+
+  property p_corr_read_refused;
+    @(posedge clk) disable iff (!rst_n) (complete && !pwrite && paddr == `LD_REG_CORR_DATA &&
+      (locked_setup_reg || !result_valid_setup_reg || soft_reset_setup_reg)) |-> pslverr;
+  endproperty
+  a_corr_read_refused :
+  assert property (p_corr_read_refused)
+  else $error("apb_regs: CORR_DATA read while armed or with no result not refused");
+
+  // Accesses that no rule refuses: reads of plain registers, writes to registers that are
+  // never locked, with a legal value.
+  property p_plain_access_accepted;
+    @(posedge clk) disable iff (!rst_n) (complete && !unmapped && (pwrite ? (!read_only &&
+      !locked && !value_bad) : !fetched)) |-> !pslverr;
+  endproperty
+  a_plain_access_accepted :
+  assert property (p_plain_access_accepted)
+  else $error("apb_regs: legal access to 0x%03h refused", paddr);
+
+  // Locked registers hold while armed: a write changing one completes a clock before the
+  // change, and its setup phase a clock before that.
+  property p_locked_stable;
+    @(posedge clk) disable iff (!rst_n) armed [* 3] |-> $stable(
+        {cfg_shift, cfg_hyst, cfg_level, cfg_holdoff, cfg_pretrig, cfg_window}
+    );
+  endproperty
+  a_locked_stable :
+  assert property (p_locked_stable)
+  else $error("apb_regs: THRESH, HOLDOFF, PRETRIG or WINDOW changed while armed");
+
+  // A register changes only on the clock after an accepted write to it (the readback
+  // indices also after an accepted read of their data), and takes the merged value.
+  property p_changed_by_write(value, logic [11:0] offset);
+    @(posedge clk) disable iff (!rst_n) (run_prev_reg && $changed(
+        value
+    )) |-> wrote(
+        offset
+    );
+  endproperty
+
+  a_ctrl_changed :
+  assert property (p_changed_by_write({cfg_ch_en, cfg_auto_rearm}, `LD_REG_CTRL))
+  else $error("apb_regs: CTRL fields changed without an accepted write");
+  a_thresh_changed :
+  assert property (p_changed_by_write({cfg_shift, cfg_hyst, cfg_level}, `LD_REG_THRESH))
+  else $error("apb_regs: THRESH changed without an accepted write");
+  a_holdoff_changed :
+  assert property (p_changed_by_write(cfg_holdoff, `LD_REG_HOLDOFF))
+  else $error("apb_regs: HOLDOFF changed without an accepted write");
+  a_pretrig_changed :
+  assert property (p_changed_by_write(cfg_pretrig, `LD_REG_PRETRIG))
+  else $error("apb_regs: PRETRIG changed without an accepted write");
+  a_window_changed :
+  assert property (p_changed_by_write(cfg_window, `LD_REG_WINDOW))
+  else $error("apb_regs: WINDOW changed without an accepted write");
+  a_irq_enable_changed :
+  assert property (p_changed_by_write(irq_enable, `LD_REG_IRQ_ENABLE))
+  else $error("apb_regs: IRQ_ENABLE changed without an accepted write");
+
+  property p_index_changed(value, logic [11:0] index_offset, logic [11:0] data_offset);
+    @(posedge clk) disable iff (!rst_n) (run_prev_reg && $changed(
+        value
+    )) |-> wrote(
+        index_offset
+    ) || (read_ok_reg && done_addr_reg == data_offset);
+  endproperty
+
+  a_buf_index_changed :
+  assert property (p_index_changed(buf_index, `LD_REG_BUF_INDEX, `LD_REG_BUF_DATA))
+  else $error("apb_regs: BUF_INDEX changed without an accepted write or BUF_DATA read");
+  a_corr_index_changed :
+  assert property (p_index_changed(corr_index, `LD_REG_CORR_INDEX, `LD_REG_CORR_DATA))
+  else $error("apb_regs: CORR_INDEX changed without an accepted write or CORR_DATA read");
+
+  property p_write_takes_merged;
+    @(posedge clk) disable iff (!rst_n) write_ok_reg |->
+      (done_addr_reg != `LD_REG_CTRL ||
+       {cfg_ch_en, cfg_auto_rearm} == {merged_reg[9:8], merged_reg[4]}) &&
+      (done_addr_reg != `LD_REG_THRESH || {cfg_shift, cfg_hyst, cfg_level} == merged_reg[19:0]) &&
+      (done_addr_reg != `LD_REG_HOLDOFF || cfg_holdoff == merged_reg[15:0]) &&
+      (done_addr_reg != `LD_REG_PRETRIG || cfg_pretrig == merged_reg[10:0]) &&
+      (done_addr_reg != `LD_REG_WINDOW || cfg_window == merged_reg[10:0]) &&
+      (done_addr_reg != `LD_REG_IRQ_ENABLE || irq_enable == merged_reg[3:0]) &&
+      (done_addr_reg != `LD_REG_BUF_INDEX || buf_index == merged_reg[10:0]) &&
+      (done_addr_reg != `LD_REG_CORR_INDEX || corr_index == merged_reg[8:0]);
+  endproperty
+  a_write_takes_merged :
+  assert property (p_write_takes_merged)
+  else $error("apb_regs: accepted write to 0x%03h did not load %h", done_addr_reg, merged_reg);
+
+  // Commands: exactly the one the accepted CTRL write asked for, on the clock after it.
+  property p_commands;
+    @(posedge clk) disable iff (!rst_n)
+      {cmd_soft_reset, cmd_abort, cmd_arm, cmd_sw_trig} == command_reg;
+  endproperty
+  a_commands :
+  assert property (p_commands)
+  else
+    $error(
+        "apb_regs: commands %b, the accepted CTRL write asked for %b",
+        {
+          cmd_soft_reset, cmd_abort, cmd_arm, cmd_sw_trig
+        },
+        command_reg
+    );
+
+  // Cover points: each refusal, a locked write back to back after ARM, a partial-lane write.
+  c_locked_after_arm :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      complete && pwrite && locked && pslverr && !armed);
+  c_value_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) complete && pwrite && value_bad);
+  c_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) complete && unmapped);
+  c_partial_write :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && pwrite && pstrb != 4'hF &&
+      pstrb != 4'h0);
+
+endmodule

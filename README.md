@@ -6,42 +6,67 @@ ADCs, triggers on a loud impulse, records both channels around the trigger, cros
 them over lags -146..+146 in real time with SRAM accumulators, finds the peak, and reports
 the time difference of arrival over a 32-bit APB4 slave.
 
-The specification is in `doc/`: `spec.rst` (units, timing, ports), `registers.rst` (register
-map and error rules) and `verification.rst` (test plan, checkers, measured targets).
+The specification is in `doc/`: `spec.rst` (units, timing, ports, resets, RAMs),
+`registers.rst` (register map and error rules) and `verification.rst` (test plan, checkers,
+formal proofs, measured targets).
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | one module per file, `rtl.f` file list, `loran_delay_defs.vh` shared constants |
+| `rtl/` | one module per file, `rtl.f` file list (simulation and synthesis), `loran_delay_defs.vh` shared constants |
 | `checkers/` | bound SystemVerilog checkers, `checkers.f` |
-| `tests/` | unit benches, top-level bench, NumPy model and generator, SRAM models (see `tests/README.md`) |
-| `flow/` | constraints, flow settings, SRAM macro blackboxes |
+| `tests/` | unit benches, top-level bench, NumPy reference model and stimulus generator, SRAM macro models (see `tests/README.md`) |
+| `formal/` | SymbiYosys proofs and their harnesses |
+| `flow/` | constraints, OpenROAD flow settings, power grid, SRAM macro blackboxes |
 | `lint/` | Verilator waivers, each with its reason |
 | `doc/` | specification |
 
 ## Test command
 
 ```
-make lint test elab
+make lint test elab formal coverage mutants
 ```
 
-- `lint`: Verilator `--lint-only -Wall` and slang on the design and the checkers, Verible's
-  format check on every Verilog and SystemVerilog file.
-- `test`: every unit and top-level test (see `doc/verification.rst`), fixed seeds, random
-  initial state, assertions on; closes with `N passed, N failed`.
+- `lint`: Verilator `--lint-only -Wall` and slang (`-Wextra -Werror`) on the design and on
+  the checkers, Verible's format check on every Verilog and SystemVerilog file.
+- `test`: every unit and top-level test of `doc/verification.rst`, fixed seeds, random
+  initial state, all checkers bound with assertions on, a cycle watchdog in every bench;
+  closes with `N passed, N failed`.
 - `elab`: Yosys (`read_slang`) reads the whole design and fails on a latch, a combinational
   loop, an undriven or multiply driven net, or a register initial value.
+- `formal`: SymbiYosys k-induction proofs of the start period and frame, record overrun,
+  once-per-arm trigger, lag sweep and APB handshake; closes with `formal: N proven, M failed`.
+- `coverage`: every test rebuilt with Verilator's line and branch coverage; fails under 90 %
+  of the RTL's lines or branches, or on a checker cover property never hit (waivers, each
+  with its reason, in `tests/coverage_waivers.txt`).
+- `mutants`: 30 deliberate one-line faults (`tests/mutants/mutants.tsv`), each planted in a
+  copy of the tree and run against the test that must kill it; fails on a survivor the table
+  does not waive, or on a mutant that does not build or run.
 
-Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3 with NumPy, GNU make.
-`.ci/run` checks for them and runs the test command.
+Also: `make run-NAME` (one test), `make lint-unit UNIT=module`, `make synth` and `make pnr`
+(the OpenROAD flow on IHP SG13G2; need `FLOW_HOME` and `PDK_ROOT` set).
 
-## Status
+Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys with yices, Python 3
+with NumPy, GNU make. `.ci/run` checks for them and runs the test command; it fails when one
+is missing.
 
-Work in progress; see the known-issues list.
+## Measured targets
+
+The targets are the requirements' figures. Each figure below was printed by `make test`
+(lines starting `MEASURE`) in the named test.
+
+| target | figure | measured in |
+|---|---|---|
+| start period exactly 1136 clocks, zero jitter across reset and re-arm | 1136 / 1136 clocks (min / max) over 9489 periods with hard resets, soft resets and re-arms; first start on the first clock after reset release | `make test`: top_resets, adc_if_basic, adc_if_errors, adc_if_lead2, adc_if_lead7 |
+| 293 consecutive lag updates a sweep, pipeline latency under 16 clocks | 7 clocks from the sample strobe to the first write-back; 293 consecutive write-backs on every sweep (3236 sweeps at the top, 4884 in the unit tests) | `make test`: top_impulse, corr_random, corr_corners |
+| reported lag equals the model's in at least 95 % of the fixed-seed noisy impulse pairs, misses printed | 40 of 40 (100 %); 35 of 40 equal the generated delay, the 5 others printed as misses | `make test`: top_stats |
+| correlation values bit for bit on every case | all 293 values of every measurement equal the model's | `make test`: top_impulse, top_corners, top_stats, corr_random, corr_corners |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| formal (SymbiYosys), coverage, mutants, `make pnr` | not yet built: the next stage, after every unit runs at the top level |
+| `make pnr` | not yet run to completion; no timing sign-off figure is claimed |
+| gate-level simulation of the synthesized netlist | not yet built |
+| companion blocks (UART streamer, four-channel variant, PDM front end, quadrature counter, display driver) | not yet built: they follow the first release, each as its own top with its own tests |
