@@ -280,7 +280,8 @@ trigger; the sample is still forwarded, untagged. An ABORT pulse on either of th
 drops the trigger only (the enable was sampled before the measurement ended; a tag emerging
 after the abort would start a window in IDLE). An arm on the clock a fire is decided clears
 the fired flag; that fire belongs to the previous arm. A trigger dropped by ABORT or soft
-reset does not set the fired flag.
+reset does not set the fired flag. An ABORT or soft-reset pulse on the clock the tag leaves
+``trig`` does not drop it; ``capbuf`` and ``corr`` ignore ``s_trig`` on that clock.
 
 5.3 Ports
 ---------
@@ -474,7 +475,8 @@ interpolation by the host.
 The result outputs change only on the clock of ``done`` (3 clocks after ``s_pk_last``; the
 bound is 4), and hold until the next final sweep's ``done``. Soft reset clears them to 0 and
 wins over a ``done`` on the same clock; a sweep whose first lag came before a soft reset
-gives no ``done``. An ABORT pulse drops a sweep still in the pipeline (the correlator's last
+gives no ``done``. ``done`` comes 2 clocks after ``win_done``, so it may fall after
+``meas_ctrl`` has left ACQUIRE. An ABORT pulse drops a sweep still in the pipeline (the correlator's last
 lag leaves up to 3 clocks before ``done``) and keeps the published results, so a stopped
 window never reaches the registers.
 

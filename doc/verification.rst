@@ -69,8 +69,10 @@ top_corners         delay exactly -146 and +146 (OUT_OF_RANGE); an impulse on th
                     captured by software trigger with an FFT bin check on the record
 top_resets          hard reset and soft reset in mid-frame; re-arm; start period exactly
                     1136 clocks with zero jitter across all three; measurement after each
-top_stats           fixed-seed run of noisy impulse pairs: share of cases whose lag equals
-                    the model's (target at least 95 %), every miss printed
+top_stats           fixed-seed run of 40 noisy impulse pairs: share of cases whose lag
+                    equals the model's (target at least 95 %), every miss printed; built
+                    at SAMPLE_DIV = 768, the shortest legal period, to fit its 40
+                    measurements (the sample stream the lags come from is the same)
 top_regs            every PSLVERR rule of the register map through the top level
 abort_race          ABORT completing on each clock around a software trigger's tagged sample
                     (trigger stopped or tagged, never a result or record); a record that
