@@ -29,6 +29,3 @@ export PLACE_DENSITY     = 0.60
 export PDN_TCL           = $(PROJECT_DIR)/flow/pdn.tcl
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
-# Hold is repaired against global-route parasitics; the detailed route adds up to about
-# 0.15 ns on the SRAM data and address pins at the fast corner, so repair with a margin.
-export HOLD_SLACK_MARGIN = 0.25
