@@ -22,20 +22,23 @@ KNOWN_FAIL :=
 
 TESTS :=
 include $(sort $(wildcard tests/*/test.mk tests/unit/*/test.mk))
-include formal/formal.mk
-include tests/mutants/mutants.mk
-include tests/coverage.mk
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Itests/common \
                        -j 2 --output-split 20000 -CFLAGS -O2
 SIM_RUN_FLAGS       := +verilator+rand+reset+2
 
+# formal proofs, mutants and coverage use the flags above
+include formal/formal.mk
+include tests/mutants/mutants.mk
+include tests/coverage.mk
+
 FLOW_PHONY := synth pnr
 .PHONY: $(FLOW_PHONY) all lint lint-verilator lint-checkers lint-slang lint-format format \
         test elab clean lint-unit $(addprefix run-,$(TESTS))
 
-all: lint test elab formal
+.DEFAULT_GOAL := all
+all: lint test elab formal coverage mutants
 
 # ---------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on the design and on the checkers; Verible format check
