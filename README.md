@@ -61,12 +61,23 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 | start period exactly 1136 clocks, zero jitter across reset and re-arm | 1136 / 1136 clocks (min / max) over 9489 periods with hard resets, soft resets and re-arms; first start on the first clock after reset release | `make test`: top_resets, adc_if_basic, adc_if_errors, adc_if_lead2, adc_if_lead7 |
 | 293 consecutive lag updates a sweep, pipeline latency under 16 clocks | 7 clocks from the sample strobe to the first write-back; 293 consecutive write-backs on every sweep (3236 sweeps at the top, 4884 in the unit tests) | `make test`: top_impulse, corr_random, corr_corners |
 | reported lag equals the model's in at least 95 % of the fixed-seed noisy impulse pairs, misses printed | 40 of 40 (100 %); 35 of 40 equal the generated delay, the 5 others printed as misses | `make test`: top_stats |
-| correlation values bit for bit on every case | all 293 values of every measurement equal the model's | `make test`: top_impulse, top_corners, top_stats, corr_random, corr_corners |
+| correlation values bit for bit on every case | all 293 values of every measurement equal the model's | `make test`: top_impulse, top_corners, top_stats, top_aborts, corr_random, corr_corners |
+
+Other figures:
+
+| what | figure | measured by |
+|---|---|---|
+| RTL line and branch coverage (goal 90 %) | 100 % of lines, 100 % of branches; every checker cover point hit | `make coverage` |
+| mutants | 28 of 30 killed, 2 waived as equivalent (reasons in the table) | `make mutants` |
+| formal proofs | 5 of 5 proven (k-induction) | `make formal` |
+| layout, one run of the flow on IHP SG13G2 | every net routed, no router DRC violation, setup slack +9.09 ns at the slow corner (20 ns clock); hold slack -0.14 ns at the fast corner on 129 SRAM input pins (see known issues); 0.43 mm2 design area on a 1.2 mm square die | `make pnr` (not part of the test command) |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| `make pnr` | not yet run to completion; no timing sign-off figure is claimed |
-| gate-level simulation of the synthesized netlist | not yet built |
+| hold at the fast corner after routing: -0.14 ns on 129 SRAM data and address pins | the flow repairs hold against global-route parasitics and finds none; detailed routing adds the rest. A second run with a 0.25 ns hold margin stopped at clock-tree synthesis on the repair-buffer limit. Two attempts made; the best figure is the one above. Setup meets with 9 ns to spare |
+| gate-level simulation of the synthesized netlist (one top-level test, start from X in Icarus) | not yet built |
+| no bench reads BUF_DATA on the clock right after an ARM write | the register-rule checker asserts the refusal, but no test drives that access, so the property is not exercised there |
+| HOLDOFF = 65535 (saturation of the sample count since ARM) | not simulated: it needs 26 M clocks at the shortest sample spacing; the saturating counter is read, not tested |
 | companion blocks (UART streamer, four-channel variant, PDM front end, quadrature counter, display driver) | not yet built: they follow the first release, each as its own top with its own tests |
