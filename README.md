@@ -47,6 +47,9 @@ make lint test elab formal coverage mutants
 Also: `make run-NAME` (one test), `make lint-unit UNIT=module`, `make synth` and `make pnr`
 (the OpenROAD flow on IHP SG13G2; need `FLOW_HOME` and `PDK_ROOT` set).
 
+`.ci/run` runs the whole command in about 27 minutes on an 8-core machine (lint, test, elab
+and formal about 11 of them; the top-level tests and the mutants are the long parts).
+
 Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys with yices, Python 3
 with NumPy, GNU make. `.ci/run` checks for them and runs the test command; it fails when one
 is missing.
