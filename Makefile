@@ -1,5 +1,6 @@
-# loran_delay: lint, unit and top-level tests, elaboration checks.
-# Each test is declared in a tests/**/test.mk fragment (see tests/README.md).
+# loran_delay and its companion blocks: lint, unit and top-level tests, elaboration checks.
+# Each test is declared in a tests/**/test.mk fragment (see tests/README.md); each companion
+# block has its own file lists (rtl/<block>/<block>.f, checkers/<block>/checkers.f).
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -13,15 +14,22 @@ export TMPDIR := /tmp
 RTL_FILES     := $(shell sed -e 's/\#.*//' rtl/rtl.f)
 MODEL_FILES   := $(wildcard tests/models/*.v)
 CHECKER_FILES := $(shell sed -e 's/\#.*//' checkers/checkers.f 2>/dev/null)
-HDL_FILES     := $(sort $(wildcard rtl/*.v rtl/*.vh checkers/*.sv tests/models/*.v \
-                   tests/common/*.sv tests/unit/*/*.sv tests/top/*.sv flow/*.v \
-                   formal/*.sv formal/stubs/*.sv))
+HDL_FILES     := $(sort $(shell find rtl checkers tests formal flow -type f \
+                   \( -name '*.v' -o -name '*.vh' -o -name '*.sv' \)))
+
+# Companion blocks: each its own top, with its file lists, tests, proofs and flow settings.
+BLOCKS        :=
+block_rtl      = $(shell sed -e 's/\#.*//' rtl/$(1)/$(1).f)
+block_chk      = $(shell sed -e 's/\#.*//' checkers/$(1)/checkers.f)
+block_inc      = -Irtl -Irtl/$(1)
 
 # Tests whose failure is a listed known issue (README, "Known issues"): reported, not fatal.
 KNOWN_FAIL :=
 
+# BLOCK_TESTS: the companion blocks' tests, which join coverage at each block's release.
 TESTS :=
-include $(sort $(wildcard tests/*/test.mk tests/unit/*/test.mk))
+BLOCK_TESTS :=
+include $(sort $(wildcard tests/*/test.mk tests/unit/*/test.mk tests/*/*/test.mk))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Itests/common \
@@ -42,7 +50,7 @@ all: lint test elab formal coverage mutants
 
 # ---------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on the design and on the checkers; Verible format check
-lint: lint-verilator lint-checkers lint-slang lint-format
+lint: lint-verilator lint-checkers lint-slang lint-format $(addprefix lint-,$(BLOCKS))
 	@echo "lint: all checks passed"
 
 lint-verilator:
@@ -63,9 +71,35 @@ lint-format:
 	done; [ $$bad = 0 ]
 
 # One unit on its own while it is written: make lint-unit UNIT=corr
+# (a companion block's unit: make lint-unit UNIT=qe_filter BLOCK=quad_enc)
 lint-unit:
-	verilator --lint-only -Wall -Irtl lint/verilator.vlt $(RTL_FILES) $(MODEL_FILES) \
-	  --top-module $(UNIT)
+	verilator --lint-only -Wall $(if $(BLOCK),$(call block_inc,$(BLOCK)),-Irtl) lint/verilator.vlt \
+	  $(if $(BLOCK),$(call block_rtl,$(BLOCK)),$(RTL_FILES) $(MODEL_FILES)) --top-module $(UNIT)
+
+# A companion block: Verilator -Wall on the design, then with its checkers, then slang.
+define BLOCK_LINT
+.PHONY: lint-$(1) elab-$(1)
+lint-$(1):
+	verilator --lint-only -Wall $(call block_inc,$(1)) lint/verilator.vlt $$(call block_rtl,$(1)) \
+	  --top-module $(1)
+	verilator --lint-only -Wall --timing $(call block_inc,$(1)) lint/verilator.vlt \
+	  $$(call block_rtl,$(1)) $$(call block_chk,$(1)) --top-module $(1)
+	slang --top $(1) $(call block_inc,$(1)) $$(call block_rtl,$(1)) $$(call block_chk,$(1)) \
+	  -Wextra --error-limit=0 -Werror
+
+elab-$(1):
+	mkdir -p $(BUILD)/elab-$(1)
+	yosys -l $(BUILD)/elab-$(1)/yosys.log -p "read_slang $(call block_inc,$(1)) \
+	  $$(call block_rtl,$(1)) --top $(1); hierarchy -check -top $(1); proc; flatten; \
+	  opt_clean; check -assert; select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr \
+	  t:\$$$$sr; select -assert-none a:init; stat" > /dev/null
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab-$(1)/yosys.log
+	@echo "elab-$(1): no latch, loop, undriven or multiply driven net, no initial value"
+endef
+# lint-block / elab-block BLOCK=name: a block that is not yet in BLOCKS, while it is written
+$(foreach b,$(sort $(BLOCKS) $(BLOCK)),$(eval $(call BLOCK_LINT,$(b))))
+lint-block: lint-$(BLOCK)
+elab-block: elab-$(BLOCK)
 
 format:
 	verible-verilog-format --inplace $(HDL_FILES)
@@ -73,7 +107,7 @@ format:
 # ---------------------------------------------------------------------------------------
 # elab: Yosys reads the whole design and must find no latch, loop, undriven or multiply
 # driven net, and no register initial value.
-elab:
+elab: $(addprefix elab-,$(BLOCKS))
 	mkdir -p $(BUILD)/elab
 	yosys -l $(BUILD)/elab/yosys.log -p "read_slang -Irtl flow/sram_macros_bb.v \
 	  $(RTL_FILES) --top $(TOP); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
@@ -88,7 +122,7 @@ elab:
 # line starting with FAIL, and its optional post step exits 0.
 define TEST_RULES
 $(BUILD)/$(1)/obj/V$($(1).top): $($(1).files) $(MODEL_FILES) $(wildcard tests/common/*.sv) \
-    rtl/loran_delay_defs.vh
+    $(wildcard rtl/*.vh rtl/*/*.vh)
 	@mkdir -p $(BUILD)/$(1)
 	verilator $(VERILATOR_SIM_FLAGS) $($(1).vflags) --top-module $($(1).top) \
 	  $(MODEL_FILES) $($(1).files) \
@@ -131,17 +165,20 @@ test:
 
 # ---------------------------------------------------------------------------------------
 # synth / pnr: the OpenROAD flow on IHP SG13G2, outside the per-landing checks.
-ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-       PROJECT_DIR=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(NPROC)
+# loran_delay by default; a companion block with BLOCK=name (flow/<block>/config.mk).
+FLOW_CONFIG = $(if $(BLOCK),flow/$(BLOCK)/config.mk,flow/config.mk)
+FLOW_WORK   = $(BUILD)/pnr$(if $(BLOCK),-$(BLOCK))
+ORFS = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG) \
+       PROJECT_DIR=$(CURDIR) WORK_HOME=$(CURDIR)/$(FLOW_WORK) NUM_CORES=$(NPROC)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
-	mkdir -p $(BUILD)/pnr
+	mkdir -p $(FLOW_WORK)
 	$(ORFS) synth
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
-	mkdir -p $(BUILD)/pnr
+	mkdir -p $(FLOW_WORK)
 	$(ORFS)
 
 clean:

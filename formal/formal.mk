@@ -3,7 +3,10 @@
 # folder $(BUILD)/formal/<name>; only a proof that closes counts: a failed, unknown,
 # erroring or timed-out proof fails its target and the summary.
 
+# A companion block's formal/<block>/formal.mk adds its proofs, each with its .sby path:
+#   FORMAL_PROOFS += qe_count   and   qe_count.sby := formal/quad_enc/qe_count.sby
 FORMAL_PROOFS  := adc_if capbuf trig corr apb_regs
+include $(sort $(wildcard formal/*/formal.mk))
 FORMAL_TIMEOUT ?= 300
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
@@ -13,7 +16,7 @@ formal-$(1):
 	@mkdir -p $(BUILD)/formal
 	@rm -rf $(BUILD)/formal/$(1) $(BUILD)/formal/$(1).result
 	@start=$$$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(1).sby \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) $(or $($(1).sby),formal/$(1).sby) \
 	  > $(BUILD)/formal/$(1).log 2>&1; \
 	rc=$$$$?; secs=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$rc = 0 ] && [ -f $(BUILD)/formal/$(1)/PASS ]; then \

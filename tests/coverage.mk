@@ -6,7 +6,8 @@ COV_GOAL    := 90
 COV_WAIVERS := tests/coverage_waivers.txt
 # top_stats repeats top_impulse's kind of measurement forty times and is the slowest test
 # by far; the others reach the goal without it.
-COV_SKIP    := top_stats
+# The companion blocks' tests join coverage at each block's release.
+COV_SKIP    := top_stats $(BLOCK_TESTS)
 COV_TESTS   := $(filter-out $(COV_SKIP),$(TESTS))
 COV_FLAGS   := --coverage-line --coverage-user
 
