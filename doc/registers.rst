@@ -163,6 +163,15 @@ locked-register write that follows an ARM write back to back is refused. Likewis
 and CORR_DATA reads are refused from the clock after a SOFT_RESET write completes (there is
 no record and no result from then on).
 
+STATUS follows the same clock. From the clock after an accepted ARM write completes, STATUS
+reads STATE = ARMED, ARMED = 1 and TRIGGERED, RESULT_VALID, OUT_OF_RANGE and RECORD_READY 0
+(FIRST_CH is kept); from the clock after a SOFT_RESET write completes it reads STATE = IDLE,
+ARMED, TRIGGERED, FIRST_CH, RESULT_VALID, OUT_OF_RANGE, RECORD_READY and PRIMED 0. A status
+poll back to back with the command never sees the measurement that came before it. The
+sticky bits are not touched by either command. The other registers change when the
+measurement control acts on the command, one clock later for ARM (TRIGGERED's source and
+the result) and two for SOFT_RESET (RESULT_LAG, PEAK_*, TRIG_TIME).
+
 Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA reads insert
 1 to 3 wait states while ``apb_regs`` fetches the word from ``capbuf`` or ``corr``.
 

@@ -195,16 +195,25 @@ module apb_regs (
     ctrl_word[`LD_CTRL_CH_EN_MSB:`LD_CTRL_CH_EN_LSB] = ch_en_reg;
   end
 
+  // STATUS shows an accepted ARM or a SOFT_RESET from the clock after its write completes,
+  // as the refusal rules do, while meas_ctrl and the units act on it one or two clocks later:
+  // a poll right after the command never sees the measurement that came before it.
+  wire arm_taking = arm_pending_reg & ~armed;
+  wire status_cleared = soft_reset_pending_reg;
+  wire [1:0] state_shown = status_cleared ? `LD_STATE_IDLE : arm_taking ? `LD_STATE_ARMED : state;
+  wire result_shown = result_valid & ~arm_taking & ~status_cleared;
+
   always @* begin
     status_word = 32'd0;
-    status_word[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] = state;
-    status_word[`LD_STATUS_ARMED] = armed;
-    status_word[`LD_STATUS_TRIGGERED] = triggered_reg;
-    status_word[`LD_STATUS_FIRST_CH_MSB:`LD_STATUS_FIRST_CH_LSB] = first_ch_reg;
-    status_word[`LD_STATUS_RESULT_VALID] = result_valid;
-    status_word[`LD_STATUS_OUT_OF_RANGE] = result_valid & pk_oor;
-    status_word[`LD_STATUS_RECORD_READY] = rec_valid & ~armed;
-    status_word[`LD_STATUS_PRIMED] = primed;
+    status_word[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] = state_shown;
+    status_word[`LD_STATUS_ARMED] = (armed | arm_taking) & ~status_cleared;
+    status_word[`LD_STATUS_TRIGGERED] = triggered_reg & ~arm_taking & ~status_cleared;
+    status_word[`LD_STATUS_FIRST_CH_MSB:`LD_STATUS_FIRST_CH_LSB] =
+        status_cleared ? 2'd0 : first_ch_reg;
+    status_word[`LD_STATUS_RESULT_VALID] = result_shown;
+    status_word[`LD_STATUS_OUT_OF_RANGE] = result_shown & pk_oor;
+    status_word[`LD_STATUS_RECORD_READY] = rec_valid & ~armed & ~arm_taking & ~status_cleared;
+    status_word[`LD_STATUS_PRIMED] = primed & ~status_cleared;
     status_word[`LD_STATUS_ADC0_ERR] = adc_err_reg[0];
     status_word[`LD_STATUS_ADC1_ERR] = adc_err_reg[1];
     status_word[`LD_STATUS_RESULT_OVERRUN] = result_overrun_reg;
