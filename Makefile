@@ -40,8 +40,9 @@ SIM_RUN_FLAGS       := +verilator+rand+reset+2
 include formal/formal.mk
 include tests/mutants/mutants.mk
 include tests/coverage.mk
+include tests/gls/gls.mk
 
-FLOW_PHONY := synth pnr
+FLOW_PHONY := synth pnr pnr-report
 .PHONY: $(FLOW_PHONY) all lint lint-verilator lint-checkers lint-slang lint-format format \
         test elab clean lint-unit $(addprefix run-,$(TESTS))
 
@@ -180,6 +181,12 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
 	mkdir -p $(FLOW_WORK)
 	$(ORFS)
+	$(MAKE) --no-print-directory pnr-report
+
+# Routed nets, router DRC count and worst slack per corner of the finished layout.
+pnr-report:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-report: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
+	@$(ORFS) run RUN_SCRIPT=$(CURDIR)/flow/pnr_report.tcl 2>&1 | grep -E '^pnr-report:|ERROR|Error'
 
 clean:
 	rm -rf $(BUILD)

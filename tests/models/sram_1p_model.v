@@ -35,12 +35,18 @@ module sram_1p_model #(
   assign dout = dout_reg;
 
   // Accesses the project never makes: write-through (read and write together), a low A_DLY,
-  // BIST mode, or unknown controls on an enabled clock.
+  // BIST mode, or unknown controls on an enabled clock. In a four-state simulation started from
+  // X (gate level), A_MEN comes from a flop that is unknown until the first reset clock, so an
+  // unknown A_MEN counts from the first clock on which it was known.
+  reg men_known_reg;
+
   always @(posedge clk) begin
+    if ((men === 1'b0) || (men === 1'b1)) men_known_reg <= 1'b1;
     if (men && wen && ren) $error("sram_1p_model %m: read and write on one clock");
     if (men && (dly !== 1'b1)) $error("sram_1p_model %m: A_DLY is not tied high");
     if (bist_en !== 1'b0) $error("sram_1p_model %m: BIST port enabled");
-    if ((men !== 1'b0) && (men !== 1'b1)) $error("sram_1p_model %m: unknown A_MEN");
+    if ((men_known_reg === 1'b1) && (men !== 1'b0) && (men !== 1'b1))
+      $error("sram_1p_model %m: unknown A_MEN");
     if (men && ((wen !== 1'b0 && wen !== 1'b1) || (^addr === 1'bx)))
       $error("sram_1p_model %m: unknown control or address on an access");
   end
