@@ -98,6 +98,23 @@ module meas_ctrl_chk (
   assert property (p_enable_cause)
   else $error("meas_ctrl: trigger enabled before HOLDOFF, PRETRIG or priming");
 
+  // While ARMED the unit's count is the one above, saturating at 65535: a HOLDOFF of 65535
+  // is met however long ARMED waits for priming, and the count never wraps.
+  property p_count;
+    @(posedge clk) disable iff (!rst_n) state == ARMED |-> n_arm == since_arm;
+  endproperty
+  a_count :
+  assert property (p_count)
+  else $error("meas_ctrl: samples-since-ARM count differs from the saturating count");
+
+  wire count_held = state != ARMED || arm || n_arm == COUNT_MAX;
+  property p_count_saturated;
+    @(posedge clk) disable iff (!rst_n) state == ARMED && !arm && n_arm == COUNT_MAX |=> count_held;
+  endproperty
+  a_count_saturated :
+  assert property (p_count_saturated)
+  else $error("meas_ctrl: samples-since-ARM count left 65535 while ARMED");
+
   property p_acquire_cause;
     @(posedge clk) disable iff (!rst_n) state == WAIT_TRIG ##1 state == ACQUIRE |-> $past(
         s_valid && s_trig

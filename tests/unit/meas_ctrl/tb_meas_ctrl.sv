@@ -1,6 +1,7 @@
 // Unit bench for meas_ctrl: directed sequences through every row of the state table, then
-// random commands, stream and completion events, completions outside ACQUIRE too; every
-// output compared on every clock against a reference model written from the specification.
+// random commands, stream and completion events, completions outside ACQUIRE too; with
+// +case=holdoff_max, HOLDOFF = 65535 and the sample count saturating. Every output is compared
+// against a reference model written from the specification.
 `include "loran_delay_defs.vh"
 
 module tb_meas_ctrl;
@@ -12,6 +13,10 @@ module tb_meas_ctrl;
   localparam int N_ARM_MAX = 65535;
   localparam int SPACING_MIN = 400;
   localparam int CYCLE_LIMIT = 6_000_000;
+  localparam int HOLDOFF_CYCLE_LIMIT = 56_000_000;
+  localparam int HOLDOFF_MAX = 65535;
+  localparam int PRETRIG_MAX = 2047;
+  localparam int SATURATION_EXTRA = 300;  // samples counted past HOLDOFF_MAX while unprimed
   localparam int FAIL_PRINT_MAX = 20;
 
   typedef enum int {
@@ -245,6 +250,7 @@ module tb_meas_ctrl;
   // Checking: the model steps on the inputs the DUT sampled at each edge; the outputs are
   // compared in the cycle after it.
   int unsigned cycle = 0;
+  int unsigned cycle_limit = CYCLE_LIMIT;
   int fail_count = 0;
   bit checking = 1'b0;
   int samples_since_arm = 0;
@@ -256,8 +262,8 @@ module tb_meas_ctrl;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > CYCLE_LIMIT) begin
-      $display("FAIL watchdog: %0d cycles without finishing", CYCLE_LIMIT);
+    if (cycle > cycle_limit) begin
+      $display("FAIL watchdog: %0d cycles without finishing", cycle_limit);
       $finish;
     end  // Samples from the clock after the arm pulse on, the ones the record holds.
     if (cmd_arm) begin
@@ -756,6 +762,59 @@ module tb_meas_ctrl;
     end
   endtask
 
+  // One sample at the shortest spacing, every clock compared against the model; returns on
+  // the clock after the sample's edge. Commands, completions and tags stay off.
+  task automatic lean_sample();
+    repeat (SPACING_MIN - 1) begin
+      @(negedge clk);
+      clock_index++;
+      check_outputs();
+    end
+    s_valid = 1'b1;
+    sample_count++;
+    @(negedge clk);
+    clock_index++;
+    check_outputs();
+    s_valid = 1'b0;
+    sample_countdown = SPACING_MIN;
+  endtask
+
+  // HOLDOFF = 65535, the largest: the trigger is enabled after exactly 65535 samples since the
+  // arm pulse; and with the history not primed the count saturates at 65535 rather than
+  // wrapping, so priming after 65835 samples enables the trigger on the next clock.
+  task automatic run_holdoff_max();
+    random_trig = 1'b0;
+    auto_dones = 1'b0;
+    random_strays = 1'b0;
+    prime_countdown = -1;
+    hard_reset(2);
+    primed = 1'b1;
+    configure(HOLDOFF_MAX, 0, 1'b0);
+    ticks(3);
+    command(CMD_ARM);
+    while (state === 2'(ARMED) && samples_since_arm < HOLDOFF_MAX) lean_sample();
+    expect_state(ARMED, "HOLDOFF 65535, last sample just counted");
+    for (int wait_clock = 0; wait_clock < 2 && state === 2'(ARMED); wait_clock++) tick();
+    expect_state(WAIT_TRIG, "HOLDOFF 65535 met");
+    if (samples_since_arm != HOLDOFF_MAX)
+      fail($sformatf(
+           "HOLDOFF %0d: trigger enabled after %0d samples", HOLDOFF_MAX, samples_since_arm));
+    command(CMD_ABORT);
+    hard_reset(2);
+    configure(HOLDOFF_MAX, PRETRIG_MAX, 1'b0);
+    ticks(3);
+    command(CMD_ARM);
+    while (samples_since_arm < HOLDOFF_MAX + SATURATION_EXTRA) lean_sample();
+    ticks(3);
+    expect_state(ARMED, "HOLDOFF 65535 met, history not primed");
+    primed = 1'b1;
+    ticks(2);
+    expect_state(WAIT_TRIG, "count saturated at 65535, then primed");
+    command(CMD_ABORT);
+    $display("tb_meas_ctrl: HOLDOFF %0d met after %0d samples; count held past it for %0d more",
+             HOLDOFF_MAX, HOLDOFF_MAX, SATURATION_EXTRA);
+  endtask
+
   task automatic report_coverage();
     string names[4] = '{"IDLE", "ARMED", "WAIT_TRIG", "ACQUIRE"};
     int rows[][2] = '{
@@ -802,9 +861,14 @@ module tb_meas_ctrl;
     string test_case;
     if (!$value$plusargs("case=%s", test_case)) test_case = "all";
     $display("tb_meas_ctrl: case %s", test_case);
-    run_directed();
-    run_random(3_000_000);
-    report_coverage();
+    if (test_case == "holdoff_max") begin
+      cycle_limit = HOLDOFF_CYCLE_LIMIT;
+      run_holdoff_max();
+    end else begin
+      run_directed();
+      run_random(3_000_000);
+      report_coverage();
+    end
     $display("MEASURE meas_ctrl model comparison: %0d clocks, %0d samples, %0d measurements",
              clock_index, sample_count,
              model.done_win_first + model.done_rec_first + model.done_together);

@@ -5,3 +5,13 @@ meas_ctrl_unit.files   := rtl/meas_ctrl.v checkers/meas_ctrl_chk.sv checkers/mea
                           tests/unit/meas_ctrl/tb_meas_ctrl.sv
 meas_ctrl_unit.seed    := 301
 meas_ctrl_unit.timeout := 180
+
+# HOLDOFF = 65535: the trigger enabled after exactly 65535 samples, and the samples-since-ARM
+# count saturated while the history is not primed; two counts of 26 M clocks at the shortest
+# stream spacing (400 clocks), the slowest unit test.
+TESTS += meas_ctrl_holdoff
+meas_ctrl_holdoff.top     := tb_meas_ctrl
+meas_ctrl_holdoff.files   := $(meas_ctrl_unit.files)
+meas_ctrl_holdoff.args    := +case=holdoff_max
+meas_ctrl_holdoff.seed    := 302
+meas_ctrl_holdoff.timeout := 900

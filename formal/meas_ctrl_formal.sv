@@ -1,0 +1,117 @@
+// Formal harness of meas_ctrl: the count of tagged samples since the arm pulse is the
+// specification's, saturating at 65535 (it never wraps, however long ARMED waits), and ARMED
+// moves to WAIT_TRIG exactly when that count has reached HOLDOFF and PRETRIG with the history
+// primed: never before, and on the next clock once met. Commands and the stream are free.
+`include "loran_delay_defs.vh"
+
+module meas_ctrl_formal (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        cmd_arm,
+    input wire        cmd_abort,
+    input wire        cmd_soft_reset,
+    input wire        cmd_sw_trig,
+    input wire        cfg_auto_rearm,
+    input wire [15:0] cfg_holdoff,
+    input wire [10:0] cfg_pretrig,
+    input wire        s_valid,
+    input wire        s_trig,
+    input wire        primed,
+    input wire        win_done,
+    input wire        rec_done
+);
+
+  localparam [1:0] STATE_ARMED = `LD_STATE_ARMED;
+  localparam [1:0] STATE_WAIT_TRIG = `LD_STATE_WAIT_TRIG;
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+
+  wire       soft_reset;
+  wire       arm;
+  wire       abort;
+  wire       trig_enable;
+  wire       sw_trig_req;
+  wire [1:0] state;
+  wire       armed;
+  wire       result_valid;
+  wire       meas_done;
+
+  meas_ctrl dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_arm       (cmd_arm),
+      .cmd_abort     (cmd_abort),
+      .cmd_soft_reset(cmd_soft_reset),
+      .cmd_sw_trig   (cmd_sw_trig),
+      .cfg_auto_rearm(cfg_auto_rearm),
+      .cfg_holdoff   (cfg_holdoff),
+      .cfg_pretrig   (cfg_pretrig),
+      .s_valid       (s_valid),
+      .s_trig        (s_trig),
+      .primed        (primed),
+      .win_done      (win_done),
+      .rec_done      (rec_done),
+      .soft_reset    (soft_reset),
+      .arm           (arm),
+      .abort         (abort),
+      .trig_enable   (trig_enable),
+      .sw_trig_req   (sw_trig_req),
+      .state         (state),
+      .armed         (armed),
+      .result_valid  (result_valid),
+      .meas_done     (meas_done)
+  );
+
+  reg init_reg = 1'b1;
+  always @(posedge clk) init_reg <= 1'b0;
+  always @* if (init_reg) assume (!rst_n);
+
+  // The specification's count: tagged samples after the clock of the arm pulse, saturating at
+  // 65535. On the arm pulse's clock it is 0 (that clock's sample is not counted).
+  reg [15:0] since_arm_reg;
+  wire [15:0] since_arm = arm ? 16'd0 : since_arm_reg;
+  wire enable_ready = primed && (since_arm >= cfg_holdoff) && (since_arm >= {5'd0, cfg_pretrig});
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) since_arm_reg <= 16'd0;
+    else if (s_valid && since_arm_reg != COUNT_MAX) since_arm_reg <= since_arm_reg + 16'd1;
+  end
+
+  // The previous clock's state, condition and commands.
+  reg       past_valid_reg;
+  reg [1:0] past_state_reg;
+  reg       past_ready_reg;
+  reg       past_stop_reg;
+  reg       past_at_max_reg;
+
+  always @(posedge clk) begin
+    past_valid_reg  <= rst_n;
+    past_state_reg  <= state;
+    past_ready_reg  <= enable_ready;
+    past_stop_reg   <= cmd_abort || cmd_soft_reset;
+    past_at_max_reg <= (state == STATE_ARMED) && (dut.n_arm_reg == COUNT_MAX);
+  end
+
+  // The edge between the previous clock and this one sampled rst_n high.
+  wire step = past_valid_reg;
+  wire armed_to_wait = (past_state_reg == STATE_ARMED) && (state == STATE_WAIT_TRIG);
+
+  always @* begin
+    if (!init_reg) begin
+      // While ARMED the unit's count is the specification's saturating count.
+      a_count : assert (state != STATE_ARMED || dut.n_arm_reg == since_arm);
+      a_arm_armed : assert (!arm || state == STATE_ARMED);
+    end
+    if (!init_reg && step) begin
+      // Saturation: a count at 65535 stays there while ARMED (no wrap to 0).
+      a_saturated :
+      assert (!(past_at_max_reg && state == STATE_ARMED && !arm) || dut.n_arm_reg == COUNT_MAX);
+      // The trigger enable comes only once HOLDOFF, PRETRIG and priming are met ...
+      a_enable_cause : assert (!armed_to_wait || past_ready_reg);
+      // ... and on the next clock once they are, unless ABORT or SOFT_RESET acts.
+      a_enable_prompt :
+      assert (!(past_state_reg == STATE_ARMED && past_ready_reg && !past_stop_reg) ||
+              state == STATE_WAIT_TRIG);
+    end
+  end
+
+endmodule
