@@ -51,3 +51,12 @@ top_aborts.files    := $(TOP_BENCH_FILES)
 top_aborts.pre      := $(call top_model_pre,top_aborts)
 top_aborts.args     := $(call top_args,top_aborts)
 top_aborts.timeout  := 600
+
+# ABORT completed on each clock around a software trigger's tagged sample, then a record that
+# completes before its correlation window, against a bench model.
+TESTS += abort_race
+abort_race.top      := tb_abort_race
+abort_race.files    := $(RTL_FILES) $(CHECKER_FILES) tests/common/adc_serial_model.sv \
+                       tests/top/tb_abort_race.sv
+abort_race.seed     := 501
+abort_race.timeout  := 300

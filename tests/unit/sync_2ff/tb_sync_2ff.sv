@@ -1,6 +1,7 @@
 // Unit bench for sync_2ff: an input that changes at random points inside the clock period
 // must reach the output exactly two clocks after the edge that first samples it (the
-// specification's ADC frame: pin sampled at phase 7 + 4i, synchronized bit taken at 9 + 4i).
+// specification's ADC frame: pin sampled at phase 7 + 4i, synchronized bit taken at 9 + 4i);
+// both flops reset to 0, so the output reads 0 during reset and for two clocks after it.
 `timescale 1ns / 1ps
 
 module tb_sync_2ff;
@@ -29,6 +30,8 @@ module tb_sync_2ff;
   int checks = 0;
   int fail_count = 0;
   int cycles_since_reset = 0;
+  int reset_checks = 0;
+  bit reset_taken = 1'b0;  // an edge has sampled rst_n low: the flops' state is defined
   // Input value at each of the last edges; index 0 is the edge just taken.
   logic sampled[LATENCY+1];
 
@@ -54,6 +57,16 @@ module tb_sync_2ff;
       $display("FAIL watchdog: bench did not finish in %0d cycles", WATCHDOG_CYCLES);
       $finish;
     end
+    // After an edge with rst_n low, and after the first edge out of reset, the output is the
+    // reset value 0 whatever the pin does (cycles_since_reset counts the edges out of reset
+    // before this one).
+    if (reset_taken && cycles_since_reset < LATENCY) begin
+      reset_checks++;
+      if (sync_out !== 1'b0)
+        fail($sformatf(
+             "sync_out %b after %0d edges out of reset, expected 0", sync_out, cycles_since_reset));
+    end
+    if (!rst_n) reset_taken = 1'b1;
     if (rst_n && cycles_since_reset >= LATENCY) begin
       checks++;
       if (sync_out !== sampled[LATENCY-1])
@@ -75,7 +88,12 @@ module tb_sync_2ff;
       repeat (1 + $urandom % 4) @(posedge clk);
     end
     if (checks < CHECK_CYCLES - 100) fail($sformatf("only %0d checks made", checks));
-    if (fail_count == 0) $display("PASS tb_sync_2ff: %0d checks", checks);
+    if (reset_checks < 4 * (LATENCY + 1))
+      fail($sformatf("only %0d reset checks made", reset_checks));
+    if (fail_count == 0)
+      $display(
+          "PASS tb_sync_2ff: %0d latency checks, %0d reset-value checks", checks, reset_checks
+      );
     else $display("FAIL tb_sync_2ff: %0d checks failed", fail_count);
     $finish;
   end

@@ -23,6 +23,6 @@ Every bench has a cycle watchdog that prints `FAIL` and stops.
 - `make test` runs them all in parallel and closes with `N passed, N failed`.
 
 Folders: `common/` shared bench parts (serial-ADC model), `models/` SRAM macro models,
-`unit/<unit>/` unit benches, `top/` the top-level bench, `model/` the NumPy reference model
-and stimulus generator, `cases/` stimulus the project generates, `fixtures/` files taken from
-elsewhere.
+`unit/<unit>/` unit benches, `top/` the top-level benches, `gls/` the gate-level bench
+(`make gls`), `model/` the NumPy reference model and stimulus generator, `cases/` stimulus
+the project generates, `fixtures/` files taken from elsewhere.

@@ -38,15 +38,10 @@ dropped term) and the fastest unit test that should catch it.
 | result                   | mutants                                                     |
 |--------------------------|-------------------------------------------------------------|
 | killed by an existing test | m01-m17, m19-m28 (27)                                     |
-| killed by a new test     | m29 by `sync_2ff_unit` (tests/unit/mutants)                 |
-| waived, equivalent       | m18 (peak `next_pending` reset value), m30 (`sync_2ff` reset value) |
+| killed by a new test     | m29, m30 by `sync_2ff_unit` (tests/unit/sync_2ff)           |
+| waived, equivalent       | m18 (peak `next_pending` reset value)                       |
 
-Summary: 28 killed, 2 survived (2 waived), 0 errors. The full run took 24 minutes on 8 cores
-shared with layout and coverage runs (load about 35): the four meas_ctrl copies ran out of
-the 840 s in their compile and were errors, and killed when rerun with
-`MUTANT_TIMEOUT=2400` (11 minutes). The two runs used 44 CPU-minutes in all, which on 8 idle
-cores is about 10 minutes, the meas_ctrl bench's compile being the longest single step.
-
-Both waived mutants change a flop's value at reset that no output can see; their reasons
-are in the table. eqy proves every other partition of m30 equivalent and fails only on the
-mutated flop's own partition, so neither is closed by a proof.
+Expected summary: 29 killed, 1 survived (1 waived), 0 errors; the figure of the last full run
+is in the README. The waived mutant changes a flop's value at reset that no output can see;
+its reason is in the table. m30, equivalent at the top, is killed by `sync_2ff_unit`, which
+checks the synchronizer's output during reset and for the two clocks after its release.
