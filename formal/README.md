@@ -19,6 +19,7 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | trig | trig | at most one trigger per ARM (or soft reset); none for a sample that entered without `trig_enable`; every trigger has a cause on an enabled channel or the software request | samples at least 400 clocks apart; all else free | smtbmc yices, k-induction, depth 6 | proven (about 2 s) |
 | corr | corr, SRAM wrappers | in a window, each sample's sweep writes back lags 0..292 once each, in order, on consecutive clocks, the first under 16 clocks after the strobe, all before the next sample; `busy`, `win_done`, `primed` and the peak stream as modelled; lag kk written at kk / 2 of its parity bank; never two accesses to one bank on a clock | samples at least 400 clocks apart; WINDOW 1..1024; readback only while not busy | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 | apb_regs | apb_regs | PSLVERR only with PREADY in an access phase; PREADY low only in an access; at most 3 wait states; PRDATA 0 on an error or a write; unmapped or unaligned addresses and WINDOW writes while armed or out of range are refused; a configuration register changes and a command issues only after an accepted write to it | APB4 master rules (setup then access, stable while waiting); readback answered once, 1 to 3 clocks after the request | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| meas_ctrl | meas_ctrl | while ARMED the samples-since-ARM count equals the specification's, saturating at 65535 (a count at 65535 stays there); ARMED moves to WAIT_TRIG only once HOLDOFF, PRETRIG and priming are met, and on the next clock once they are unless ABORT or SOFT_RESET acts | all inputs free, hard reset at any time | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
