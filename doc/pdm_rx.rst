@@ -1,6 +1,6 @@
-======================================
+===========================================
 pdm_rx: PDM microphone decimation front end
-======================================
+===========================================
 
 .. contents::
    :local:
@@ -82,28 +82,29 @@ module). Defaults, widths and register constants are in ``rtl/pdm_rx/pdm_rx_defs
 3. Ports
 ========
 
-=================  ===  ========  ========================================================
-port               dir  width     meaning
-=================  ===  ========  ========================================================
-clk                in   1         50 MHz clock, also the APB PCLK
-rst_n              in   1         synchronous active-low reset (PRESETn)
-s_apb_psel         in   1         APB4 select
-s_apb_penable      in   1         APB4 enable (access phase)
-s_apb_pwrite       in   1         1 write, 0 read
-s_apb_paddr        in   12        byte address
-s_apb_pwdata       in   32        write data
-s_apb_pstrb        in   4         byte-lane write strobes
-s_apb_pprot        in   3         accepted and ignored
-s_apb_prdata       out  32        read data; 0 on writes and errors
-s_apb_pready       out  1         always high: no register access waits
-s_apb_pslverr      out  1         error response, with PREADY in the access phase
-m_pdm_clk          out  1         PDM clock to the microphones, a flop output
-s_pdm_data         in   NUM_      PDM data lines, asynchronous to ``clk``; line l carries
-                        LINES     channel 2l and channel 2l+1
-m_valid            out  1         one-clock strobe: a sample set is on ``m_ch``
-m_ch               out  16 x NCH  sample set: channel c in bits 16c+15:16c, signed
-irq                out  1         level interrupt, active high, a flop output
-=================  ===  ========  ========================================================
+=================  ===  ===========  =====================================================
+port               dir  width        meaning
+=================  ===  ===========  =====================================================
+clk                in   1            50 MHz clock, also the APB PCLK
+rst_n              in   1            synchronous active-low reset (PRESETn)
+s_apb_psel         in   1            APB4 select
+s_apb_penable      in   1            APB4 enable (access phase)
+s_apb_pwrite       in   1            1 write, 0 read
+s_apb_paddr        in   12           byte address
+s_apb_pwdata       in   32           write data
+s_apb_pstrb        in   4            byte-lane write strobes
+s_apb_pprot        in   3            accepted and ignored
+s_apb_prdata       out  32           read data; 0 on writes and errors
+s_apb_pready       out  1            always high: no register access waits
+s_apb_pslverr      out  1            error response, with PREADY in the access phase
+m_pdm_clk          out  1            PDM clock to the microphones, a flop output
+s_pdm_data         in   NUM_LINES    PDM data lines, asynchronous to ``clk``; line l
+                                     carries channel 2l and channel 2l+1
+m_valid            out  1            one-clock strobe: a sample set is on ``m_ch``
+m_ch               out  32 x         sample set: channel c in bits 16c+15:16c, signed
+                        NUM_LINES    (16 x NCH bits)
+irq                out  1            level interrupt, active high, a flop output
+=================  ===  ===========  =====================================================
 
 **Channels.** Line l is shared by two microphones. Channel 2l (microphone *A*) drives the
 line after the rising edge of ``m_pdm_clk`` and is captured at phase CAPT_A; channel 2l+1
@@ -136,10 +137,11 @@ block is stopped or the running phase counter wraps (phase DIV-1 before E). At E
 - EN = 0 (stop): ``m_pdm_clk`` stays low, filter state is cleared, a set in progress is
   abandoned. The FIFO keeps its contents.
 
-A second request before E replaces the first; the action follows EN at E. Restarting at a
-period boundary keeps every ``m_pdm_clk`` pulse whole: a divisor change never shortens a
-high or low phase below DIV_old / 2 clocks. When the block is stopped, E = W + 1.
-STATUS.RUNNING is 1 from E_r(0) to the stop edge.
+PDM_CLK and DECIM read back a written value at once; the datapath runs on the active
+copies until E. A second request before E replaces the first; the action follows EN at E.
+Restarting at a period boundary keeps every ``m_pdm_clk`` pulse whole: a divisor change
+never shortens a high or low phase below DIV_old / 2 clocks. When the block is stopped,
+E = W + 1. STATUS.RUNNING is 1 from E_r(0) to the stop edge.
 
 4.2 PDM clock, phases and capture points
 ----------------------------------------
@@ -202,7 +204,7 @@ starts at window m0, x[n] = +1 or -1 for n >= m0 R and x[n] = 0 for n < m0 R.
    c[m]   = C_5[m]                          CIC output of window m
 
 Equivalently c[m] = sum over j = 0 .. 5(R-1) of h_cic[j] x[mR + R - 1 - j], with h_cic the
-5-fold convolution of R ones, DC gain R^5. |c[m]| <= R^5 <= 2^35, so the CIC output needs
+5-fold convolution of R ones, DC gain R^5. ``|c[m]| <= R^5 <= 2^35``, so the CIC output needs
 37 bits (range -2^35 .. +2^35). Integrators and combs are 37 bits wide and wrap modulo
 2^37; by the usual CIC argument the wrapped arithmetic gives c[m] exactly, since c[m] fits.
 37 = N log2(R_max) + 2 = 5 x 7 + 2 (a +-1 input needs 2 bits).
@@ -223,9 +225,10 @@ lowest that meets it; order 6 would add 7 bits to every register.
    S   = max(0, 5B - 22)                    S   0      0          3           8           13
    x_f[m] = (c[m] + 2^(S-1)) >>> S   for S > 0;   x_f[m] = c[m] for S = 0
 
-x_f is 24-bit signed, |x_f| <= 2^22 (round half up cannot pass 2^22 because c[m] <= 2^(5B)).
+x_f is 24-bit signed, ``|x_f| <= 2^22`` (round half up cannot pass 2^22 because
+``c[m] <= 2^(5B)``).
 Full scale (all ones, x = +1) gives x_f = R^5 / 2^S: 2^22 for R a power of two of 32 or more,
-2^17.75 (= 220248.5 before rounding) for R = 71.
+about 2^17.75 for R = 71 (71^5 / 2^13 = 220242.8, rounded to 220243).
 
 5.3 FIR
 -------
@@ -241,8 +244,8 @@ One linear-phase FIR per decimation, 18-bit signed coefficients with 16 fraction
 - D = 2: table FIR2, T = 48 taps; an output only for odd m (m = 1, 3, 5, ... counted from
   the restart): output set j is window 2j + 1. x_f enters the FIR for every window.
 
-The sum is exact (44-bit accumulator; sum |h| is 6.964 for FIR1 and 2.368 for FIR2, so
-|sum| < 2^41); y_f is 26-bit signed, |y_f| < 2^25, never saturated.
+The sum is exact (44-bit accumulator; ``sum |h|`` is 6.964 for FIR1 and 2.368 for FIR2, so
+``|sum| < 2^41``); y_f is 26-bit signed, ``|y_f| < 2^25``, never saturated.
 
 Both tables are symmetric, h[t] = h[T-1-t]; the first half is given, t = 0 upwards.
 
@@ -281,18 +284,19 @@ it, and the 0.48..0.5 band only keeps its gain above 0.4 f_c from growing.
 
 Design figures (computed from the tables and the exact CIC response, not measured):
 
-=================================================  ==================  ==================
-figure                                             D = 1, R = 71       D = 2, R = 32
-=================================================  ==================  ==================
-passband ripple 0 .. 0.4 fs_out (CIC x FIR)        -0.001 .. +0.028 dB -0.255 .. +0.000 dB
-attenuation from 0.6 fs_out up (FIR decimation)    (no decimation)     88.8 dB
-worst band folding onto 0 .. 0.4 fs_out at the     17.6 dB (a figure,  60.4 dB
+=================================================  ====================  ====================
+figure                                             D = 1, R = 71         D = 2, R = 32
+=================================================  ====================  ====================
+passband ripple 0 .. 0.4 fs_out (CIC x FIR)        -0.001 .. +0.028 dB   -0.255 .. +0.000 dB
+attenuation from 0.6 fs_out up (FIR decimation)    (no decimation)       88.8 dB
+worst band folding onto 0 .. 0.4 fs_out at the     17.6 dB (a figure,    60.4 dB
 CIC decimation                                     not a target)
-=================================================  ==================  ==================
+=================================================  ====================  ====================
 
 At D = 1 (R = 71 is prime, the FIR cannot decimate) the band folding onto the passband edge
 from 0.6 fs_out is attenuated by the CIC alone, by 17.6 dB; deeper into the passband the
-attenuation grows (at 0.2 fs_out the fold from 0.8 fs_out is 44 dB down).
+attenuation grows: 36.8 dB for the fold from 0.7 fs_out onto 0.3 fs_out, 60.2 dB from 0.8
+fs_out onto 0.2 fs_out.
 
 5.4 DC-blocking high-pass
 -------------------------
@@ -307,8 +311,8 @@ start; K = FILTER.HPF_K, 4..15):
    BYPASS = 1:   y_h = y_f ;  dc = 0
 
 This is H(z) = (1 - z^-1) / (1 - (1 - 2^-K) z^-1) with the state kept to 16 fraction bits;
-the corner is about fs_out 2^-K / (2 pi): 6.8 Hz at K = 10 and 44.014 kHz. |dc >>> 16|
-never passes max |y_f| + 1, so 43 bits hold it. The HPF runs during the mute.
+the corner is about fs_out 2^-K / (2 pi): 6.8 Hz at K = 10 and 44.014 kHz. ``|dc >>> 16|``
+never passes ``max |y_f| + 1``, so 43 bits hold it. The HPF runs during the mute.
 
 5.5 Gain, rounding and saturation
 ---------------------------------
@@ -321,7 +325,7 @@ never passes max |y_f| + 1, so 43 bits hold it. The HPF runs during the mute.
 
 At G = 0 full scale at the FIR input (2^22) maps to 2^15, the 16-bit full scale: R a power
 of two of 32 or more needs G = 0; R = 71 needs G = 4 for a full-scale input to reach
--1.49 dBFS (R^5 / 2^13 x 2^4 / 2^7 = 27531). ``clip`` sets STATUS.CLIP[c].
+-1.51 dBFS (220243 x 2^4 / 2^7 rounds to 27530). ``clip`` sets STATUS.CLIP[c].
 
 5.6 FILTER timing
 -----------------
@@ -393,7 +397,8 @@ FIFO keeps the older sets) and sets STATUS.OVERRUN and IRQ_STATUS.OVERRUN; the s
 never affected. Software reads a set through FIFO_DATA0 (``{ch1, ch0}``) and, with two
 lines, FIFO_DATA1 (``{ch3, ch2}``); the read of the last word of a set pops it: FIFO_DATA0
 with one line, FIFO_DATA1 with two. A read of either while the FIFO is empty is refused.
-FIFO_CTRL.FLUSH empties the FIFO on the clock after the write.
+FIFO_CTRL.FLUSH empties the FIFO on the clock after the write; a set pushed on the clock
+of the flush is discarded with the rest, without OVERRUN.
 
 IRQ_STATUS causes (sticky, write 1 to clear; a cause on the same clock wins over the clear):
 
@@ -424,7 +429,7 @@ offset  name          access  reset         notes
 0x00C   DECIM         RW      0x00000047    R 71, D 1
 0x010   FILTER        RW      0x0000040A    HPF_K 10, BYPASS 0, GAIN 4
 0x014   SETTLE        RW      0x00000100    COUNT 256
-0x018   STATUS        RO/W1C  see below     CLIP, OVERRUN, MUTED, RUNNING
+0x018   STATUS        RO/W1C  0x000F0000    CLIP, OVERRUN, MUTED (all 1 when stopped)
 0x01C   IRQ_ENABLE    RW      0x00000000    bits 2:0
 0x020   IRQ_STATUS    W1C     0x00000000    bits 2:0
 0x024   FIFO_CTRL     RW/SC   0x00000008    THRESH 8, FLUSH
@@ -575,26 +580,77 @@ against it.
 11.2 Checkers (``checkers/pdm_rx/``)
 ------------------------------------
 
-Bound SystemVerilog checkers, with assertions on in every test: one set per output period
-(exactly R x DIV x D clocks apart, none within LAT of a restart); ``m_pdm_clk`` toggles only
-at phases 0 and DIV/2; capture strobes only at their phases; the comb output within
-+-R^5 (no CIC overflow by construction, and the 37-bit width asserted against
-5 x log2(128) + 2 at elaboration); the FIR output within +-2^25; the MAC finishes before
-the output strobe; FIFO invariants (``sync_fifo_chk``) and the APB rules
-(``apb_slave_chk``).
+Bound SystemVerilog checkers, with assertions on in every test:
 
-11.3 Proofs (``formal/pdm_rx/``, SymbiYosys)
---------------------------------------------
+===================  =========================================================================
+checker (bound to)   assertions
+===================  =========================================================================
+pdm_rx_chk           ``m_valid`` exactly LAT after a frame that computes and only then; sets
+(pdm_rx)             exactly D windows apart; the set loaded on the clock before ``m_valid``
+                     and only after the FIR sweep; ``m_ch`` changes only with ``m_valid``
+pdm_rx_timing_chk    ``m_pdm_clk`` rises at phase 0 and falls at DIV/2 (or at a stop), its
+(pdm_rx_timing)      level from the phase; requests served only at period boundaries; the
+                     active settings legal; capture strobes at their phases; frame edges at
+                     phase 6 of a window's first period, exactly R x DIV clocks apart
+pdm_rx_comb_chk      the CIC width at least 5 log2(128) + 2 = 37 (elaboration, no overflow by
+(pdm_rx_comb)        construction); the comb output within +-2^(5 ceil(log2 R)); the FIR input
+                     within +-2^22
+pdm_rx_fir_chk       no delay line written while it rotates; no sweep started while one runs;
+(pdm_rx_fir)         the sum within +-2^41
+pdm_rx_post_chk      the FIR output within +-2^25; the set loaded after its last lane
+(pdm_rx_post)
+sync_fifo_chk,       FIFO invariants and the APB rules (shared checkers)
+apb_slave_chk
+===================  =========================================================================
 
-- ``pdm_cadence``: with the timing unit and the sequencer, for free register writes: after
-  a restart, output strobes come exactly R x DIV x D clocks apart, the first LAT after the
-  frame edge of the first output window, one per period, none while stopped; the PDM clock
-  period is DIV with DIV/2 high.
-- ``sync_fifo`` (``formal/sync_fifo.sby``): the shared FIFO's pointers, level and flags
-  against a counting model, dropped pushes and ignored pops.
+11.3 Proofs (SymbiYosys, k-induction)
+-------------------------------------
 
-11.4 Figures still to be measured
----------------------------------
+=====================  ==========================================================================
+proof                  what it shows
+=====================  ==========================================================================
+pdm_cadence,           the timing unit and the sequencer against a model of sections 4.1, 4.2
+pdm_cadence_k48,       and 6: ``m_pdm_clk`` is high exactly in phases 0 .. DIV/2 - 1 of a
+pdm_cadence_small,     running period; requests are served at period boundaries; ``m_valid``
+pdm_cadence_l2         comes exactly at V(m), once per output period, consecutive sets
+                       exactly R x DIV x D clocks apart, none while stopped; the MAC start and
+                       the set load at their clocks. DIV and R are fixed per proof (16/71,
+                       16/32, 8/32, and 16/32 with two lines); D, the capture phases, the
+                       channel enables, EN and the restart and stop requests are free
+pdm_cadence_gen        the same model for every legal DIV, R and D, all settings free: phase
+(the slowest proof,    modulo DIV, period index modulo R, requests at period boundaries, the
+about 100 s)           PDM clock, frame edges, the set exactly LAT after a computing frame
+                       edge
+sync_fifo              the shared FIFO (``formal/sync_fifo.sby``): level against a counting
+                       model, flags, pointer distance, dropped pushes, ignored pops, flush, and
+                       order and contents (one freely chosen word followed from push to pop),
+                       at DEPTH 16
+=====================  ==========================================================================
+
+The checkers' concurrent assertions are the simulation twins of the proofs' properties:
+``a_pdm_clk_level``, ``a_frame_spacing``, ``a_set_latency``, ``a_set_period`` and
+``a_serve_boundary`` state in SVA what ``a_pdm_clk``, ``a_valid``, ``a_cadence`` and
+``a_restart`` state against the model.
+
+11.4 Figures
+------------
+
+Measured so far, FIFO_DEPTH 16:
+
+=============================================  ==================================================
+figure                                         value, measured by
+=============================================  ==================================================
+cell area after synthesis                      0.500 mm2, 31726 cells, 4409 flops
+                                               (``make synth BLOCK=pdm_rx``, synth_stat);
+                                               NUM_LINES = 2: 0.844 mm2, 8249 flops
+                                               (``make synth BLOCK=pdm_rx
+                                               VERILOG_TOP_PARAMS="NUM_LINES 2"``)
+worst setup slack, slow corner, 20 ns clock    +8.32 ns at the floorplan stage, ideal clock
+                                               (floorplan report after ``make synth``); worst
+                                               path: PSTRB through the register decode to PRDATA
+=============================================  ==================================================
+
+Still to be measured:
 
 =============================================  ==================================================
 figure                                         measured by
@@ -602,14 +658,15 @@ figure                                         measured by
 bit-exact sets, every tested setting           the block's tests (``make run-<test>``, tests/pdm_rx)
 SNR, default and 48 kHz-class                  the block's SNR tests
 ripple, stopband, folding attenuation          the block's response test (model, from the table)
-worst setup slack at the slow corner           ``make synth BLOCK=pdm_rx`` and the floorplan stage
-cell area                                      ``make synth BLOCK=pdm_rx``
+layout: routed nets, DRC, setup and hold       ``make pnr BLOCK=pdm_rx`` (not yet run)
 =============================================  ==================================================
 
-**SNR expectation.** The target of 80 dB is the issue's. A 1-bit second-order modulator
-at 3.125 MHz leaves, by itself, little more than that in the band 20 Hz .. 17.6 kHz at
--6 dBFS (the linear-model estimate is about 80 dB at OSR 89; practical 1-bit modulators
-come out several dB below it). The chain's own noise (rounding at every stage, folded
-noise) is designed to stay far below the modulator's: the 16-bit output rounding alone is
-about 91 dB below a -6 dBFS tone at R = 71, G = 4. Whether the block meets 80 dB with the
-bench's modulator is for the SNR tests to measure.
+**SNR expectation.** The target stays 80 dB (section 11.1). The 1-bit second-order modulator
+of the stimulus limits the SNR by itself: at 3.125 MHz, in the band 20 Hz .. 17.6 kHz and
+at -6 dBFS, the linear-model estimate is about 80 dB (OSR 89), and practical 1-bit
+modulators come out several dB below it, so the target may be out of reach of any
+decimator fed by that stimulus (at D = 2 the band ends at 19.5 kHz, OSR 80, about 2 dB
+less). The chain's own noise (rounding at every stage, folded noise) is designed to stay far
+below the modulator's: the 16-bit output rounding alone is about 91 dB below a -6 dBFS tone
+at R = 71, G = 4. Whether the block meets 80 dB with the bench's modulator is for the SNR
+tests to measure.

@@ -5,7 +5,7 @@
 
 # A companion block's formal/<block>/formal.mk adds its proofs, each with its .sby path:
 #   FORMAL_PROOFS += qe_count   and   qe_count.sby := formal/quad_enc/qe_count.sby
-FORMAL_PROOFS  := adc_if capbuf trig corr apb_regs meas_ctrl
+FORMAL_PROOFS  := adc_if capbuf trig corr apb_regs meas_ctrl sync_fifo
 include $(sort $(wildcard formal/*/formal.mk))
 FORMAL_TIMEOUT ?= 300
 

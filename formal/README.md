@@ -20,6 +20,9 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | corr | corr, SRAM wrappers | in a window, each sample's sweep writes back lags 0..292 once each, in order, on consecutive clocks, the first under 16 clocks after the strobe, all before the next sample; `busy`, `win_done`, `primed` and the peak stream as modelled; lag kk written at kk / 2 of its parity bank; never two accesses to one bank on a clock | samples at least 400 clocks apart; WINDOW 1..1024; readback only while not busy | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 | apb_regs | apb_regs | PSLVERR only with PREADY in an access phase; PREADY low only in an access; at most 3 wait states; PRDATA 0 on an error or a write; unmapped or unaligned addresses and WINDOW writes while armed or out of range are refused; a configuration register changes and a command issues only after an accepted write to it | APB4 master rules (setup then access, stable while waiting); readback answered once, 1 to 3 clocks after the request | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 | meas_ctrl | meas_ctrl | while ARMED the samples-since-ARM count equals the specification's, saturating at 65535 (a count at 65535 stays there); ARMED moves to WAIT_TRIG only once HOLDOFF, PRETRIG and priming are met, and on the next clock once they are unless ABORT or SOFT_RESET acts | all inputs free, hard reset at any time | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| sync_fifo | sync_fifo (shared) | level against a counting model, empty and full flags, pointer distance, a push into a full FIFO dropped, a pop of an empty one ignored, flush, word order | push, pop and clear free | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2 | pdm_rx timing unit and frame sequencer | `m_pdm_clk` high exactly in phases 0 .. DIV/2 - 1; requests served at period boundaries; one `m_valid` per output period, exactly R x DIV x D clocks apart, none while stopped (doc/pdm_rx.rst section 11.3) | DIV and R fixed per proof (16/71, 16/32, 8/32, 16/32 with two lines), all else free | smtbmc yices, k-induction, depth 4 | proven (1 to 2 s each) |
+| pdm_cadence_gen | pdm_rx timing unit and frame sequencer | the same model for every legal DIV, R and D | all settings free | smtbmc yices, k-induction | proven (about 100 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
