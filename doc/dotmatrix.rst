@@ -327,9 +327,9 @@ SOUND as they are in the cycle before s. It always takes 80 clocks:
   and past the string's length hold spaces, 0x20), TEXT_LEN holds its length, and TXT_PEND
   is 1; the string is shown from the first frame boundary B >= s + 81.
 
-So at most one result is rendered per frame. A result captured while RES_NEW is 1, at an
-edge other than a start edge, replaces the queued one, which is never shown:
-IRQ_STATUS.DROP sets.
+So at most one result is rendered per frame. A result queued (TXT_SRC 1) while RES_NEW is
+1, at an edge other than a start edge, replaces the queued one, which is never shown:
+IRQ_STATUS.DROP sets. A result captured while TXT_SRC is 0 leaves the queue as it is.
 
 7.2 Arithmetic
 --------------
@@ -450,7 +450,8 @@ bit    field     access  reset  meaning
                                 software writes TEXT and TEXT_LEN
 8      PIX_SWAP  SC      0      request a pixel-buffer swap (STATUS.PIX_PEND)
 9      TXT_SWAP  SC      0      request a text-buffer swap (STATUS.TXT_PEND); acts only
-                                when the merged TXT_SRC is 0 and STATUS.FMT_BUSY is 0,
+                                when the merged TXT_SRC is 0, STATUS.FMT_BUSY is 0 and
+                                the formatter does not start on the completing edge;
                                 ignored otherwise
 =====  ========  ======  =====  ===========================================================
 
@@ -686,17 +687,36 @@ Tests (``tests/dotmatrix/``, written from this page by the verification engineer
   short.
 
 Checkers (``checkers/dotmatrix/``, bound, concurrent SVA): at most one row line high; OE
-low only with a row line high; no change from one lit row to another without a dark
-cycle; OE high on both sides of every row-line change; the dark run before a new row is at
-least DEAD; the latch only while rows are dark and OE is high; a latch only after exactly
-COLS shift-clock rising edges since its row's shift began; ``m_col_sdata`` stable while
-``m_col_sclk`` is high; FMT_BUSY exactly 80 clocks; the formatter never starts with a swap
+low only with a row line high (so OE is high whenever the row lines are dark, in particular
+across every row change); no change from one lit row to another without a dark cycle; the
+dark run before a row different from the last lit one is at least DEAD; the latch only
+while rows are dark and OE is high; a latch only after exactly COLS shift-clock rising
+edges since its row's shift began; ``m_col_sdata`` stable while ``m_col_sclk`` is high; the
+pins equal the slot state two clocks earlier; the scroll offset inside the text and its
+gap cell, 0 while the text fits, moving only at a frame boundary; FMT_BUSY exactly 80
+clocks; the formatter never starts with a swap
 pending; back-buffer writes never while locked; ``irq`` is the registered OR of status and
 enable; the APB rules through ``apb_slave_chk``.
 
-Proofs (``formal/dotmatrix/``, SymbiYosys, k-induction, all register inputs free): dm_scan
-one row lit at a time and the blanking rules (dm_scan_rows); the latch only after a full
-row (dm_scan_latch). The same properties are the checkers' concurrent SVA.
+Proofs (``formal/dotmatrix/``, SymbiYosys, k-induction, COLS = 8):
+
+=============  =================================================  ============================
+proof          properties                                         environment
+=============  =================================================  ============================
+dm_scan_rows   one row line at a time; OE only with a row line;   dm_scan alone, every input
+               the latch only with rows dark and OE high; no      free but SCAN within the
+               direct row-to-row change; DEAD dark slot cycles    register rules (DEAD >= 1,
+               before a row lights; pins = slot state two         STEP >= 1, DEAD >= H), reset
+               clocks earlier                                     at any time
+dm_scan_latch  every latch rise, on the pins and on the slot      as above
+               state, exactly COLS shift-clock rises after the
+               start of its row's shift
+dm_buffers     no back-buffer write (APB or formatter) while its  the whole block, APB4 master
+               swap is pending; one text writer a clock; no text  rules, result port free
+               swap pending while the formatter writes
+=============  =================================================  ============================
+
+The same properties are the checkers' concurrent SVA.
 
 13. Figures to be measured
 ==========================
@@ -711,5 +731,6 @@ formatter latency (80 clocks by design)    to be measured by the block's tests
 worst setup slack at the slow corner       ``make synth BLOCK=dotmatrix`` and the floorplan
                                            stage; see the README
 cell area                                  ``make synth BLOCK=dotmatrix``
-proof run times                            ``make formal-dm_scan_rows``, ``formal-dm_scan_latch``
+proof run times                            ``make formal-dm_scan_rows``, ``formal-dm_scan_latch``,
+                                           ``formal-dm_buffers``
 =========================================  ===================================================
