@@ -23,9 +23,9 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | sync_fifo | sync_fifo (shared) | level against a counting model, empty and full flags, pointer distance, a push into a full FIFO dropped, a pop of an empty one ignored, flush, word order | push, pop and clear free | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2 | pdm_rx timing unit and frame sequencer | `m_pdm_clk` high exactly in phases 0 .. DIV/2 - 1; requests served at period boundaries; one `m_valid` per output period, exactly R x DIV x D clocks apart, none while stopped (doc/pdm_rx.rst section 11.3) | DIV and R fixed per proof (16/71, 16/32, 8/32, 16/32 with two lines), all else free | smtbmc yices, k-induction, depth 4 | proven (1 to 2 s each) |
 | pdm_cadence_gen | pdm_rx timing unit and frame sequencer | the same model for every legal DIV, R and D | all settings free | smtbmc yices, k-induction | proven (about 100 s) |
-| dm_scan_rows | dotmatrix scanner | at most one row line on at a time; row lines and OE blanked for the dead time around every row change (doc/dotmatrix.rst) | COLS 8, all inputs free | smtbmc yices, k-induction | proven (about 2 s) |
-| dm_scan_latch | dotmatrix scanner | the column latch pulses only after a full row has been shifted | COLS 8, all inputs free | smtbmc yices, k-induction | proven (about 2 s) |
-| dm_buffers | dotmatrix buffers | back-buffer writes refused while a swap is pending; swaps only at a frame boundary | COLS 8, all inputs free | smtbmc yices, k-induction | proven (about 2 s) |
+| dm_scan_rows | dotmatrix scanner | one row line at a time; OE only with a row line; the latch only with rows dark and OE high; no direct row-to-row change; DEAD dark cycles before a row lights; pins equal the slot state two clocks earlier | COLS 8, dm_scan alone, every input free within the register rules, reset at any time | smtbmc yices, k-induction | proven (about 2 s) |
+| dm_scan_latch | dotmatrix scanner | every latch rise exactly COLS shift-clock rises after the start of its row's shift | as dm_scan_rows | smtbmc yices, k-induction | proven (about 2 s) |
+| dm_buffers | dotmatrix | no back-buffer write (APB or formatter) while its swap is pending; one text writer a clock; no text swap pending while the formatter writes | COLS 8, the whole block, APB4 master rules, result port free | smtbmc yices, k-induction | proven (about 2 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
