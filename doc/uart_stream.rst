@@ -503,6 +503,8 @@ clock, cutting a character in flight.
 
 - CTS: the synchronized ``s_uart_cts_n`` (two clocks). With CTS_EN = 1 a character starts
   only on a tick where it reads 0.
+- A packet held by CTS waits with BUSY 1: an abort still needs TX FIFO room for the rest of
+  its block and the trailer, so it completes once CTS returns; SOFT_RESET drops it at once.
 - RTS: ``m_uart_rts_n`` is a flop loaded every clock with ``RTS_EN & (RX level >= RTS_THR)``
   (1 = deasserted); so with RTS_EN = 0 it is low from the first clock after reset.
 
@@ -628,7 +630,9 @@ For a fetch error (PSLVERR or timeout on the DATA read of pair *p*), the cut is 
 A block's MARK_DATA is pushed only once its first pair has been fetched, so an error on the
 first pair of a block (*p* a multiple of 32) gives no padding block. For an abort, *p* is the
 next pair the packer has not yet pushed when it sees the abort (section 6.6); it is
-timing-dependent, the format rules above hold.
+timing-dependent, the format rules above hold. A dump is cut once: when an abort is pending
+at the boundary where a fetch error would cut, the cut is the abort's (CODE 0x03); once the
+padding of a cut has begun, a later abort changes nothing.
 
 6.4 ERROR packets and codes
 ---------------------------
@@ -655,14 +659,15 @@ nothing and takes none. Hard reset sets NEXT_SEQ to 0; soft reset keeps it.
 
 CTRL.ABORT and the host abort act only while BUSY is 1; on an idle engine they do nothing.
 
-- Before the first byte (in the fetch): no further transfer is issued; the outstanding one
+- While the request fetches (from the clock BUSY rises until the fetch before its first
+  byte, the result words and pair 0, has ended), or on the first clock of BUSY of a PONG or
+  bad-opcode ERROR (which have no fetch): no further transfer is issued; the outstanding one
   runs to its end; nothing is sent; PKT_DONE with LAST_TYPE 0, LAST_CODE 0x03.
-- In a DUMP, from its first byte on: the abort is held until the packer reaches a pair
-  boundary of the payload (a MARK_DATA position or an x0 position); there the DUMP is cut
-  as in 6.3 with CODE 0x03. An abort during the HEADER cuts at pair 0 (HEADER, END, 0x03,
-  CRC). No further DATA read is issued.
-- A RESULT, PONG or ERROR packet whose first byte is pushed is sent whole; the abort is
-  dropped.
+- In a DUMP whose fetch has ended (its first bytes may still wait for room in the TX FIFO):
+  the abort is held until the packer reaches a pair boundary of the payload (a MARK_DATA
+  position or an x0 position); there the DUMP is cut as in 6.3 with CODE 0x03. An abort
+  during the HEADER cuts at pair 0 (HEADER, END, 0x03, CRC). No further DATA read is issued.
+- A RESULT, PONG or ERROR packet past that point is sent whole; the abort is dropped.
 
 6.7 Throughput
 --------------
@@ -818,27 +823,50 @@ Bound checkers (``checkers/uart_stream/``, concurrent SVA under Verilator):
 - FIFO invariants: ``sync_fifo_chk`` (shared, bound to every ``sync_fifo``).
 - One byte on the line at a time (``us_tx_chk``): a TX FIFO pop only on a tick with the
   transmitter idle or at the end of a character; each character lasts exactly 16 N ticks;
-  the line is high when idle.
-- Packet engine (``us_pack_chk``): no push into a full TX FIFO (no byte lost); no APB DATA
-  push while BUSY; the pair FIFO never overflows; BUSY covers every master transfer.
-- Receiver (``us_rx_chk``): an entry only on the clock after a tick.
+  the line carries the frame latched at the pop and is high when idle.
+- Cross-unit invariants (``uart_stream_chk``): no packet byte pushed into a full TX FIFO
+  (no byte lost); never two TX FIFO writers on one clock; the pair FIFO never overflows;
+  BUSY covers every master transfer; ``irq`` one clock behind IRQ_STATUS AND IRQ_ENABLE.
+- Receiver (``us_rx_chk``): an entry is a one-clock pulse on the clock after a tick; a break
+  entry has data 0 and neither FE nor PE. ``us_rx_model_chk`` runs a model of the rules of
+  5.2 beside the receiver and compares every entry, flag and the idle state.
 
-Formal proof (``formal/uart_stream/``, SymbiYosys, k-induction): ``us_apb_master``, the APB
-master handshake: setup then access, controls stable until completion or timeout, PSTRB 0 on
-reads, timeout after exactly TIMEOUT + 1 waiting clocks, one completion per request.
+Formal proofs (``formal/uart_stream/``, SymbiYosys, k-induction, each property also in the
+bound checkers as concurrent SVA):
+
+- ``us_apb_master``, the APB master handshake: setup then access, controls stable until
+  completion or timeout, PSTRB 0 and PWDATA 0 on reads, timeout after exactly TIMEOUT + 1
+  waiting clocks, one completion per request, completion and error reports matching the bus.
+- ``us_tx``, one byte on the line at a time: a pop only on a tick, idle or at the end of a
+  character; each character exactly 16 ticks a bit; the line carrying the frame latched at
+  the pop (start, data LSB first, parity, stop bits); the line and pin high while idle.
+- ``us_rx``, the receiver rules of 5.2 against a model (start at the first low tick, the
+  majority of ticks 7, 8 and 9 of each bit, false start, first stop bit only, parity,
+  framing, break as one entry, wait for high), every entry and flag clock by clock, with
+  LINE_CFG changing only together with a restart.
+
 The FIFO pointer proof of ``sync_fifo`` is ``formal/sync_fifo.sby``.
 
-11. Figures to be measured
-==========================
+11. Figures
+===========
 
 =================================================  ==========================================
-figure                                             measured by
+figure                                             value, measured by
 =================================================  ==========================================
-idle bit time between DUMP characters at 3 Mbaud   to be measured by the throughput test
-bit period and baud error per divisor              to be measured by the baud test
-worst setup slack, slow corner, 20 ns clock        to be measured by ``make synth
-                                                   BLOCK=uart_stream`` and the floorplan stage
-cell area                                          to be measured by ``make synth
-                                                   BLOCK=uart_stream``
-proof time of ``us_apb_master``                    to be measured by ``make formal-us_apb_master``
+idle bit time between DUMP characters at 3 Mbaud   none: largest start-to-start excess over
+                                                   one character 0.125 clocks (0.007 bit
+                                                   times) over the 4185 gaps of a full DUMP
+                                                   (``make run-us_throughput``)
+bit period and baud error per divisor              to be measured by ``make run-us_baud``
+cell area after synthesis (default parameters)     110 794 um2, 6278 cells of which 1135
+                                                   flops (``make synth BLOCK=uart_stream``)
+worst setup slack, slow corner, 20 ns clock, at    +9.43 ns on the ``s_uart_cts_n`` and
+the floorplan stage (ideal clock, no wires)        ``ev_record`` synchronizer inputs (10 ns
+                                                   input delay); +11.05 ns worst APB input
+                                                   path; +15.51 ns worst register to
+                                                   register path (floorplan stage of the
+                                                   flow after ``make synth BLOCK=uart_stream``)
+slack after placement and routing                  to be measured by ``make pnr BLOCK=uart_stream``
+proof times                                        under 5 s each (``make formal-us_apb_master``,
+                                                   ``make formal-us_tx``, ``make formal-us_rx``)
 =================================================  ==========================================

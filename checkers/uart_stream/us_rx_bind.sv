@@ -1,0 +1,12 @@
+// Binds the receiver checker to every us_rx instance.
+bind us_rx us_rx_chk u_us_rx_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .restart (restart),
+    .tick    (tick),
+    .rx_valid(rx_valid),
+    .rx_data (rx_data),
+    .rx_fe   (rx_fe),
+    .rx_pe   (rx_pe),
+    .rx_be   (rx_be)
+);

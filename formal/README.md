@@ -26,6 +26,9 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | dm_scan_rows | dotmatrix scanner | one row line at a time; OE only with a row line; the latch only with rows dark and OE high; no direct row-to-row change; DEAD dark cycles before a row lights; pins equal the slot state two clocks earlier | COLS 8, dm_scan alone, every input free within the register rules, reset at any time | smtbmc yices, k-induction | proven (about 2 s) |
 | dm_scan_latch | dotmatrix scanner | every latch rise exactly COLS shift-clock rises after the start of its row's shift | as dm_scan_rows | smtbmc yices, k-induction | proven (about 2 s) |
 | dm_buffers | dotmatrix | no back-buffer write (APB or formatter) while its swap is pending; one text writer a clock; no text swap pending while the formatter writes | COLS 8, the whole block, APB4 master rules, result port free | smtbmc yices, k-induction | proven (about 2 s) |
+| us_apb_master | uart_stream APB master | setup then access, controls stable until completion or timeout, PSTRB 0 and PWDATA 0 on reads, timeout after exactly TIMEOUT + 1 waiting clocks, one completion per request, completion and error reports matching the bus | slave answers free | smtbmc yices, k-induction | proven (under 10 s) |
+| us_tx | uart_stream transmitter | one byte on the line at a time: a pop only on a tick, idle or at the end of a character; 16 ticks a bit; the line carries the frame latched at the pop; idle high | FIFO and ticks free | smtbmc yices, k-induction | proven (under 10 s) |
+| us_rx | uart_stream receiver | the receiver rules of doc/uart_stream.rst section 5.2 against a model, every entry and flag clock by clock | line free, LINE_CFG changes only with a restart | smtbmc yices, k-induction | proven (under 10 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
