@@ -18,7 +18,7 @@ HDL_FILES     := $(sort $(shell find rtl checkers tests formal flow -type f \
                    \( -name '*.v' -o -name '*.vh' -o -name '*.sv' \)))
 
 # Companion blocks: each its own top, with its file lists, tests, proofs and flow settings.
-BLOCKS        := pdm_rx dotmatrix uart_stream
+BLOCKS        := pdm_rx dotmatrix uart_stream quad_enc
 block_rtl      = $(shell sed -e 's/\#.*//' rtl/$(1)/$(1).f)
 block_chk      = $(shell sed -e 's/\#.*//' checkers/$(1)/checkers.f)
 block_inc      = -Irtl -Irtl/$(1)

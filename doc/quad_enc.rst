@@ -162,15 +162,15 @@ At the pins (asynchronous, one clock of synchronizer uncertainty, clock period 2
 pulse of T ns is always passed for T >= (N*P + 1) * 20 ns and always rejected for
 T <= ((N - 1)*P - 1) * 20 ns (nothing is surely rejected for N = 1). Examples:
 
-=====  ========  ======================  =========================
-N      PRESCALE  sure pass (sync / pin)  sure reject (sync / pin)
-=====  ========  ======================  =========================
-1      0         1 clk / 40 ns           none / none
-3      0         3 clk / 80 ns           2 clk / 20 ns
-3      9         30 clk / 620 ns         20 clk / 380 ns
-255    0         255 clk / 5.12 us       254 clk / 5.06 us
-255    65535     16 711 680 clk / 334 ms 16 646 144 clk / 333 ms
-=====  ========  ======================  =========================
+=====  ========  ==========================  ==========================
+N      PRESCALE  sure pass (sync / pin)      sure reject (sync / pin)
+=====  ========  ==========================  ==========================
+1      0         1 clk / 40 ns               none / none
+3      0         3 clk / 80 ns               2 clk / 20 ns
+3      9         30 clk / 620 ns             20 clk / 380 ns
+255    0         255 clk / 5.12 us           254 clk / 5.06 us
+255    65535     16 711 680 clk / 334.2 ms   16 646 144 clk / 332.9 ms
+=====  ========  ==========================  ==========================
 
 Pin-to-filter latency: a level change at the synchronized input in cycle k+1 (pin before
 edge k) that holds is taken by F at the N-th tick cycle t_N >= k+1; t_N - (k+1) lies
@@ -196,7 +196,7 @@ any                    the same                  nothing
 The up sequence 00, 10, 11, 01 is the reference document's CW sequence (A leads B).
 SWAP = 1 exchanges up and down (an encoder mounted the other way round); it does not change
 which quadrant the index qualification sees. A count in cycle c is a *step* of that cycle,
-with its direction *up*.
+with a direction, up (+1) or down (-1).
 
 When AX_CTRL.ENABLE = 0 there are no steps, no illegal transitions and no index events.
 
@@ -211,9 +211,8 @@ different samples, so edges (of A or B) spaced at least N*P clocks apart at the 
 inputs are all counted, and with asynchronous pins (one clock of uncertainty) edges at least
 (N*P + 1) clocks apart. For the shortest filter (N = 1, PRESCALE = 0): one count per clock,
 50 M counts/s, for inputs synchronous to ``clk``; 2 clocks (40 ns) per edge, 25 M counts/s
-(A and B at 6.25 MHz) guaranteed from asynchronous pins. To be measured by
-``make run-<rate test>`` (tests/quad_enc); the position must equal the model's with no
-illegal transition.
+(A and B at 6.25 MHz) guaranteed from asynchronous pins. Measured by ``make run-qe_rate``
+(section 7.4): the position equals the model's with no illegal transition.
 
 **Pin-to-position latency.** For a legal edge on A or B whose synchronized level changes in
 cycle k+1 and is taken by F at tick cycle t_N (section 4.2), the step is in cycle t_N + 1
@@ -237,9 +236,9 @@ otherwise                                             POS
 ====================================================  ==========================================
 
 The commands act whatever ENABLE holds. A command or index reset in the cycle of a step
-replaces that step's count (the step still
-counts for SPEED, EDGE_PERIOD, the index distance and the stall timer; no compare match and
-no wrap flag come from it). POS_STEP, the position after the step:
+replaces that step's count (the step still counts for SPEED, EDGE_PERIOD, DIR, the index
+distance and the stall timer; no compare match and no wrap flag come from it). POS_STEP,
+the position after the step:
 
 ====================  ===================================  ============================================
 mode (AX_CTRL)        up                                   down
@@ -296,9 +295,11 @@ gives one match; leaving and coming back gives another. At a match of cycle c+1,
 AX_IRQ_STATUS.CMPx is set at edge c+2 and ``cmp_out[n]`` is high for the one cycle c+2
 (``cmp_out[n]`` is the registered OR of the two compares' matches, so a match of both on one
 clock gives one pulse; matches of the two compares on consecutive cycles give two consecutive
-high cycles). Two matches of one compare are at least two cycles apart, so each
-crossing gives exactly one pulse. Step to pulse: 2 clocks; pin to ``cmp_out`` with N = 1,
-PRESCALE = 0: pin before edge k, pulse in cycle k+4.
+high cycles). Two matches of one compare are at least two cycles apart (a count never lands
+on the value it left), so each crossing gives exactly one pulse; the exceptions are modulo
+mode with CPR = 1, where POS is always 0 and every step is a wrap onto 0 (a match per step),
+and a CMPx rewritten between the two steps. Step to pulse: 2 clocks; pin to ``cmp_out``
+with N = 1, PRESCALE = 0: pin before edge k, pulse in cycle k+4.
 
 4.7 Speed, edge time and stall (``qe_rate``)
 --------------------------------------------
@@ -317,9 +318,9 @@ PRESCALE = 0: pin before edge k, pulse in cycle k+4.
   Reset 0xFFFFFFFF.
 - **STALL.** At each edge, STALL <- (ENABLE = 1 and STALL_TIMEOUT /= 0 and
   E >= STALL_TIMEOUT and no step in the cycle). With the last step in cycle c0, STALL reads 1
-  from cycle c0 + STALL_TIMEOUT + 1, and 0 again from the cycle after the next step. AX_IRQ_STATUS.STALL
-  is set at the edge where STALL goes from 0 to 1. An axis with no step since reset stalls
-  as soon as it is enabled with a timeout (E starts saturated).
+  from cycle c0 + STALL_TIMEOUT + 1, and 0 again from the cycle after the next step.
+  AX_IRQ_STATUS.STALL is set at the edge where STALL goes from 0 to 1. An axis with no
+  step since reset stalls as soon as it is enabled with a timeout (E starts saturated).
 - **DIR.** AX_STATUS.DIR is the direction of the last step (1 up), reset 0.
 
 The steps counted here are the decoder's, whatever the position row of section 4.4 chose.
@@ -351,13 +352,14 @@ cycles after the event cycle (three for IDX_ERR and the compares, counted from t
 ---------------------
 
 ``rst_n`` low at an edge loads every register with its reset value (section 5): filters at
-level 0 with count 0, decoder history 00, POS 0, all captures 0 except EDGE_PERIOD and the
-edge timer at 0xFFFFFFFF, all status and IRQ bits 0, ``cmp_out`` and ``irq`` 0, time base
-counters at their register values. There is no soft reset: AX_CTRL.ENABLE = 0 stops an
-axis's counting and events (filters, decoder history and the edge timer run on), and the
-CLEAR, LOAD and ERR_CLEAR commands set its counters. After reset the synchronizers read 0
-for two clocks and a filter needs N*P more clocks to follow a pin held at 1; an axis is
-enabled after that time so that its first transition is a real one (ENABLE resets to 0).
+level 0 with count 0, decoder history 00, POS 0, all captures 0 except EDGE_PERIOD,
+SNAP_PERIOD and the edge timer at 0xFFFFFFFF, all status and IRQ bits 0, ``cmp_out`` and
+``irq`` 0, time base counters at their register values. There is no soft reset:
+AX_CTRL.ENABLE = 0 stops an axis's counting and events (filters, decoder history and the
+edge timer run on), and the CLEAR, LOAD and ERR_CLEAR commands set its counters. After reset
+the synchronizers read 0 for two clocks and a filter needs N*P more clocks to follow a pin
+held at 1; an axis is enabled after that time so that its first transition is a real one
+(ENABLE resets to 0).
 
 4.11 Error cases
 ----------------
@@ -539,7 +541,7 @@ sync_2ff         shared synchronizer
 
 Every stage is one register deep: the longest path is the 32-bit modulo step (an
 increment or decrement and an unsigned compare in parallel, then a 3-way select) and the
-read mux of about 170 words decoded from PADDR.
+read mux of up to 162 words (10 global, 19 per axis) decoded from PADDR.
 
 7. Verification plan
 ====================
@@ -578,17 +580,25 @@ signals, and converts it to pin waveforms itself.
 =================  ==========================================================================
 checker            properties
 =================  ==========================================================================
-qe_axis_chk        POS changes only by a step (to POS_STEP), a command or an index reset;
-                   a step follows a sample tick and never an illegal transition; one step
-                   at most per cycle; a match only the cycle after a step onto the value,
-                   and every such step with the compare enabled gives a match; ``cmp_out``
-                   is the registered OR of the matches; no two matches of one compare on
-                   consecutive cycles
-qe_filter_chk      the output changes only the cycle after a tick and only to the input
-                   sampled on that tick; the count stays below FILTER_LEN
-qe_regs_chk        ``irq`` is the registered OR of the enabled causes; PSLVERR exactly on
-                   the rules of section 5.4 (with the shared ``apb_slave_chk``)
+qe_axis_chk        a filtered level changes only the cycle after a sample tick; a step is
+                   one changed channel of the filtered sample and an illegal transition two;
+                   a step follows a tick and never comes with an illegal transition; POS is
+                   held, moves to POS_STEP, or is set by CLEAR, LOAD or an index reset; a
+                   match only the cycle after a crossing step onto the enabled value, and
+                   every such step gives one; no two matches of one compare on consecutive
+                   cycles (except section 4.6's cases); ``cmp_out`` the registered OR
+qe_filter_chk      the output changes only the cycle after a tick, to the level sampled on
+                   it, after FILTER_LEN samples; nothing changes without a tick; the count
+                   stays below FILTER_LEN and restarts on a sample at the output level
+qe_regs_chk        ``reg_refuse`` equals the rules of section 5.4 in every cycle; ``irq`` the
+                   registered OR of the enabled causes; SNAP and SPEED set by their events
+qe_top_chk         PREADY always high
+apb_slave_chk      shared: APB4 handshake, PSLVERR only on completion, PRDATA 0 on errors
+                   and writes (bound to ``apb_reg_if``)
 =================  ==========================================================================
+
+Each formal property below has its concurrent twin in these checkers (``a_*`` names match
+where the property is the same).
 
 7.3 Formal proofs (``formal/quad_enc``, SymbiYosys, k-induction)
 ----------------------------------------------------------------
@@ -596,26 +606,42 @@ qe_regs_chk        ``irq`` is the registered OR of the enabled causes; PSLVERR e
 =============  ==============================================================================
 proof          property
 =============  ==============================================================================
-qe_count       on one axis with free pins, ticks and configuration: POS changes by at most
-               one count (POS_STEP of an up or down step) per filtered sample unless a
-               command or an index reset acts, a step needs a sample tick in the cycle
-               before, and POS never changes on an illegal transition without a command or
-               an index reset
-qe_cmp         one compare match (and one ``cmp_out`` pulse) per crossing: a match exactly
-               when the previous cycle's step landed on the enabled compare value, never on
-               two consecutive cycles for one compare, ``cmp_out`` the registered OR
+qe_count       on one axis with free pins, ticks, configuration and commands: a filtered
+               level changes only after a tick; a step is one changed channel of a filtered
+               sample, an illegal transition two, never both; POS is held, moves by one
+               count (POS_STEP), or is set by CLEAR, LOAD or an index reset; POS never
+               changes on an illegal transition otherwise
+qe_cmp         one match (and one ``cmp_out`` pulse) per crossing: a match exactly when the
+               previous cycle's step landed on the enabled compare value, never on two
+               consecutive cycles for one unchanged compare (CPR = 1 in modulo mode
+               excepted), ``cmp_out`` the registered OR
+qe_apb         the whole block at NUM_AXES = 2 under the APB4 master rules: PREADY always
+               high, PSLVERR exactly on the rules of section 5.4 and only in an access
+               phase, PRDATA 0 on writes, errors and outside the access phase
 =============  ==============================================================================
+
+Results: ``make formal-qe_count``, ``make formal-qe_cmp``, ``make formal-qe_apb``, each
+proven by k-induction in a few seconds.
 
 7.4 Figures to measure
 ----------------------
 
 =======================================  ===================================================
-figure                                   measured by
+figure                                   measured by, result
 =======================================  ===================================================
-highest count rate without loss, N = 1   to be measured by ``make run-<rate test>``
-                                         (target: section 4.3)
-filter pass/reject widths                to be measured by the filter tests
-worst setup slack, slow corner, 20 ns    to be measured by ``make synth BLOCK=quad_enc`` and
-                                         the floorplan stage of the flow
-cell count and area                      to be measured by ``make synth BLOCK=quad_enc``
+highest count rate without loss, N = 1   ``make run-qe_rate``: edges every clock
+                                         (synchronous drive) 50 M counts/s, every 2 clocks
+                                         25 M counts/s, 45 000 edges each, none lost, no
+                                         illegal transition (target: section 4.3)
+filter pass/reject widths                ``make run-qe_filter``: shortest sure pass and
+                                         longest sure reject equal section 4.2's formulas
+                                         for the six settings tried
+cells and area, NUM_AXES = 3             ``make synth BLOCK=quad_enc``: 17 032 cells,
+                                         2 246 flops, 0.249 mm2
+worst setup slack, slow corner, 20 ns    floorplan stage of the flow after
+                                         ``make synth BLOCK=quad_enc``, ideal clock, no
+                                         wires: +9.43 ns (an ``enc_*`` pin to its
+                                         synchronizer, 10 ns input delay); worst
+                                         register-to-register path 3.3 ns (+16.25 ns)
+setup and hold after routing             to be measured by ``make pnr BLOCK=quad_enc``
 =======================================  ===================================================

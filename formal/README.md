@@ -29,6 +29,9 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | us_apb_master | uart_stream APB master | setup then access, controls stable until completion or timeout, PSTRB 0 and PWDATA 0 on reads, timeout after exactly TIMEOUT + 1 waiting clocks, one completion per request, completion and error reports matching the bus | slave answers free | smtbmc yices, k-induction | proven (under 10 s) |
 | us_tx | uart_stream transmitter | one byte on the line at a time: a pop only on a tick, idle or at the end of a character; 16 ticks a bit; the line carries the frame latched at the pop; idle high | FIFO and ticks free | smtbmc yices, k-induction | proven (under 10 s) |
 | us_rx | uart_stream receiver | the receiver rules of doc/uart_stream.rst section 5.2 against a model, every entry and flag clock by clock | line free, LINE_CFG changes only with a restart | smtbmc yices, k-induction | proven (under 10 s) |
+| qe_count | quad_enc axis | POS changes by at most one count (POS_STEP) per filtered sample unless a command or an index reset acts; a step needs a sample tick; never a count on an illegal transition | one axis, pins, ticks and configuration free | smtbmc yices, k-induction | proven (about 1 s) |
+| qe_cmp | quad_enc axis | one compare match and one `cmp_out` pulse per crossing: a match exactly when the previous step landed on the enabled compare value; `cmp_out` the registered OR | as qe_count | smtbmc yices, k-induction | proven (about 1 s) |
+| qe_apb | quad_enc | PSLVERR exactly on the rules of doc/quad_enc.rst section 5.4; no wait state; PRDATA 0 on writes and errors | NUM_AXES 2, APB4 master rules | smtbmc yices, k-induction | proven (about 2 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
