@@ -42,7 +42,7 @@ include tests/mutants/mutants.mk
 include tests/coverage.mk
 include tests/gls/gls.mk
 
-FLOW_PHONY := synth pnr pnr-report
+FLOW_PHONY := synth floorplan pnr pnr-report
 .PHONY: $(FLOW_PHONY) all lint lint-verilator lint-checkers lint-slang lint-format format \
         test elab clean lint-unit $(addprefix run-,$(TESTS))
 
@@ -121,21 +121,33 @@ elab: $(addprefix elab-,$(BLOCKS))
 # test: every declared test, built and run in parallel, then one summary line.
 # A test passes when its simulation exits 0, prints a line starting with PASS, prints no
 # line starting with FAIL, and its optional post step exits 0.
-define TEST_RULES
+# Tests of one bench with the same top, files and build flags share one build: the first
+# such test's (compiling is most of a short test's time).
+test_empty :=
+test_space := $(test_empty) $(test_empty)
+test_sig    = $(subst $(test_space),|,$(strip $($(1).top) $($(1).vflags) $($(1).files)))
+$(foreach t,$(TESTS),$(eval $(t).sig := $(call test_sig,$(t))))
+$(foreach t,$(TESTS),$(eval $(t).owner := $(firstword $(foreach u,$(TESTS),$(if $(filter $($(t).sig),$($(u).sig)),$(u))))))
+test_owner  = $($(1).owner)
+
+define TEST_BUILD
 $(BUILD)/$(1)/obj/V$($(1).top): $($(1).files) $(MODEL_FILES) $(wildcard tests/common/*.sv) \
-    $(wildcard rtl/*.vh rtl/*/*.vh)
+    $(wildcard rtl/*.vh rtl/*/*.vh tests/*/*.svh tests/*/*/*.svh)
 	@mkdir -p $(BUILD)/$(1)
 	verilator $(VERILATOR_SIM_FLAGS) $($(1).vflags) --top-module $($(1).top) \
 	  $(MODEL_FILES) $($(1).files) \
 	  -Mdir $(BUILD)/$(1)/obj -o V$($(1).top) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+endef
 
-run-$(1): $(BUILD)/$(1)/obj/V$($(1).top)
+define TEST_RULES
+run-$(1): $(BUILD)/$(call test_owner,$(1))/obj/V$($(1).top)
+	@mkdir -p $(BUILD)/$(1)
 	@rm -f $(BUILD)/$(1)/result
 	@cd $(BUILD)/$(1) && { \
 	  ok=1; \
 	  $(if $($(1).pre),( $($(1).pre) ) > pre.log 2>&1 || { ok=0; echo "FAIL pre step" >> sim.log; };,) \
-	  timeout $(or $($(1).timeout),600) ./obj/V$($(1).top) $(SIM_RUN_FLAGS) \
+	  timeout $(or $($(1).timeout),600) ../$(call test_owner,$(1))/obj/V$($(1).top) $(SIM_RUN_FLAGS) \
 	    +verilator+seed+$(or $($(1).seed),1) $($(1).args) > sim.log 2>&1 || ok=0; \
 	  grep -q '^PASS' sim.log || ok=0; \
 	  ! grep -q '^FAIL' sim.log || ok=0; \
@@ -144,7 +156,13 @@ run-$(1): $(BUILD)/$(1)/obj/V$($(1).top)
 	  echo "$$$$(cat result) $(1)"; \
 	}
 endef
+$(foreach t,$(TESTS),$(if $(filter $(t),$(call test_owner,$(t))),$(eval $(call TEST_BUILD,$(t)))))
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
+
+# A long run outside `make test` fails when one of its tests did not pass:
+# $(call tests_passed,name ...) as the last line of its target.
+tests_passed = @for t in $(1); do [ "$$(cat $(BUILD)/$$t/result 2>/dev/null)" = PASS ] \
+  || { echo "FAILED $$t: see $(BUILD)/$$t/"; exit 1; }; done
 
 # run one test: make run-corr_random ; all tests: make test
 test:
@@ -176,6 +194,12 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
 	mkdir -p $(FLOW_WORK)
 	$(ORFS) synth
+
+# Synthesis and floorplan: the first timing report (ideal clocks) in reports/.../2_floorplan_final.rpt
+floorplan:
+	@test -n "$(FLOW_HOME)" || { echo "floorplan: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }
+	mkdir -p $(FLOW_WORK)
+	$(ORFS) floorplan
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME (OpenROAD flow scripts) is not set"; exit 1; }

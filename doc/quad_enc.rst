@@ -633,9 +633,11 @@ highest count rate without loss, N = 1   ``make run-qe_rate``: edges every clock
                                          (synchronous drive) 50 M counts/s, every 2 clocks
                                          25 M counts/s, 45 000 edges each, none lost, no
                                          illegal transition (target: section 4.3)
-filter pass/reject widths                ``make run-qe_filter``: shortest sure pass and
-                                         longest sure reject equal section 4.2's formulas
-                                         for the six settings tried
+filter pass/reject widths                ``make run-qe_filter``: shortest sure pass N*P and
+                                         longest sure reject (N-1)*P clocks for nine
+                                         settings over every sample phase, and no pin pulse
+                                         against the pin figures for three settings;
+                                         N = 255, PRESCALE = 65535 by ``make qe-long``
 cells and area, NUM_AXES = 3             ``make synth BLOCK=quad_enc``: 17 032 cells,
                                          2 246 flops, 0.249 mm2
 worst setup slack, slow corner, 20 ns    floorplan stage of the flow after

@@ -60,3 +60,25 @@ abort_race.files    := $(RTL_FILES) $(CHECKER_FILES) tests/common/adc_serial_mod
                        tests/top/tb_abort_race.sv
 abort_race.seed     := 501
 abort_race.timeout  := 300
+
+# Constrained-random plans on fixed seeds, checked by the reference model; built at the
+# shortest legal sample period, which changes no checked value (the sample stream and every
+# register value are counted in samples, the bench's timing in the build's period).
+TESTS += top_random_s1 top_random_s2
+define TOP_RANDOM
+$(1).top     := tb_loran_delay
+$(1).files   := $$(TOP_BENCH_FILES)
+$(1).vflags  := -GSAMPLE_DIV=768
+$(1).pre     := $$(call top_model_pre,$(1))
+$(1).args    := $$(call top_args,$(1))
+$(1).timeout := $(2)
+endef
+$(eval $(call TOP_RANDOM,top_random_s1,600))
+$(eval $(call TOP_RANDOM,top_random_s2,600))
+
+# One long seed outside `make test`: make top-random-long
+$(eval $(call TOP_RANDOM,top_random_long,5400))
+.PHONY: top-random-long
+top-random-long:
+	$(MAKE) run-top_random_long TESTS=top_random_long BUILD=$(BUILD)
+	$(call tests_passed,top_random_long)
