@@ -41,11 +41,19 @@ capbuf_unit         record contents against a model for random PRETRIG and trigg
 meas_ctrl_unit      every transition of the state table; HOLDOFF, PRETRIG and priming
                     conditions in each order; ARM while armed; ABORT; soft reset; auto re-arm
                     with ``result_valid`` kept
+meas_ctrl_holdoff   HOLDOFF = 65535: trigger enabled after exactly 65535 samples, and the
+                    count saturated at 65535 while the history is not primed; two counts of
+                    26 M clocks at the 400-clock spacing (the slowest unit test)
 sync_2ff_unit       synchronizer latency of exactly two clocks across hard resets, input
-                    changing at random points of the clock period
+                    changing at random points of the clock period; output 0 during reset
+                    and for the two clocks after its release
 apb_regs_unit       reset values; RW and W1C with PSTRB per lane; every PSLVERR rule of the
                     register map; wait states of BUF_DATA and CORR_DATA within the bound;
-                    interrupt causes, enables and ``irq``; result overrun; APB protocol
+                    interrupt causes, enables and ``irq``; result overrun; STATUS read back
+                    to back with an accepted ARM (held result, TRIGGERED, record ready), an
+                    ARM ignored in each armed state and a SOFT_RESET; BUF_DATA and
+                    CORR_DATA back to back with either (refused), RESULT_LAG and TRIG_TIME
+                    back to back with SOFT_RESET (the values before it); APB protocol
                     checker bound
 ==================  ==========================================================================
 
@@ -82,6 +90,22 @@ top_aborts          ABORT completing on each phase around the trigger sample and
                     end of the last sweep: no result, no record, no RESULT or RECORD
                     interrupt, readback refused, earlier results kept; a normal measurement
                     after each group is right against the model
+top_random_s1,      constrained-random plans on fixed seeds, drawn by the stimulus generator
+top_random_s2       with the reference model run along them: legal and illegal writes to
+                    THRESH, HOLDOFF, PRETRIG and WINDOW with random byte strobes, idle and
+                    armed (refused, value kept); ARM, ABORT, SOFT_RESET and SW_TRIG landing
+                    in every measurement state, auto re-arm on and off; BUF_DATA and
+                    CORR_DATA read back to back with ARM, while armed (refused) and between
+                    measurements (right data); nonzero leading bits, sdata stuck high and
+                    low for whole frames, a converter answering inside and past the 60 ns
+                    sampling budget; hard and soft resets mid-frame, mid-sweep and in the
+                    idle clocks; impulse pairs with random delays over -146..+146, noise
+                    and amplitude. Every register read, PSLVERR, ``irq`` level, result,
+                    record and correlation value against the model; counts of triggers,
+                    measurements, results and bad frames against the model's tally,
+                    printed as MEASURE lines with refusals and resets. Built at
+                    SAMPLE_DIV = 768 like top_stats. ``make top-random-long`` runs a third,
+                    longer seed (top_random_long) outside ``make test``
 ==================  ==========================================================================
 
 3. Checkers (bound, concurrent SVA)
@@ -101,7 +125,8 @@ corr_chk            each lag written exactly once per sample in a window, in ord
                     overflow
 peak_chk            results stable except on ``done``; lag within -146..+146; OOR iff lag is
                     at an end
-meas_ctrl_chk       legal states and transitions only; trigger enable only in WAIT_TRIG
+meas_ctrl_chk       legal states and transitions only; trigger enable only in WAIT_TRIG;
+                    samples-since-ARM count saturating at 65535
 apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the access phase,
                     address and controls stable while waiting, bounded wait states, PSLVERR
                     only with PREADY
@@ -126,6 +151,8 @@ corr        every lag written back exactly once per sample in a window, in order
             never a read and a write on one bank
 apb_regs    APB handshake: PSLVERR only with PREADY in the access phase, at most 3
             wait states, PRDATA 0 on errors, refused writes have no effect
+meas_ctrl   samples-since-ARM count saturating at 65535 (never wraps); trigger
+            enabled exactly when HOLDOFF, PRETRIG and priming are met
 ==========  ===================================================================
 
 5. Coverage
@@ -147,7 +174,7 @@ the summary says so.
 across the units, 15 in control logic and 15 in the datapath, with old text, new text and
 the test that must kill each in ``tests/mutants/mutants.tsv``. A mutant is killed only when
 its test runs to a failure (a FAIL line, an assertion error or the cycle watchdog); a build
-failure or a wall-clock time-out is an error. Two survivors are waived as equivalent, each
+failure or a wall-clock time-out is an error. One survivor (m18) is waived as equivalent,
 with its reason in the table.
 
 7. Measured targets
@@ -163,3 +190,21 @@ The targets are the requirements' figures; the README lists the measured figure 
   noisy impulse pairs, misses printed: measured by ``make test`` in top_stats.
 - **Correlation values** bit for bit on every case: checked by ``make test`` in corr_random,
   corr_corners, top_impulse, top_corners and top_stats.
+
+8. Gate-level simulation
+========================
+
+``make gls`` runs the netlist that ``make synth`` writes (``GLS_NETLIST`` names another) in
+Icarus Verilog with the IHP SG13G2 standard-cell models (no timing) and the SRAM macro models
+of ``tests/models``, with the lean bench ``tests/gls/tb_gls.v``. It is outside the per-landing
+checks, since it needs the flow's synthesis; its simulation takes 10 to 14 CPU-minutes.
+
+- **From X**: nothing in the netlist or the macro models has an initial value; reset is held
+  for 20 clocks; from the first clock after its release every output (sclk, both start
+  lines, PRDATA, PREADY, PSLVERR, irq, trig_out) must be 0 or 1 in every cycle to the end of
+  the run. The first X or Z fails the run with its time and signal.
+- **One measurement**: the first measurement of ``top_impulse`` (delay 37, WINDOW 1024),
+  from the same case files and the reference model's expected-value file as the Verilator
+  bench: configuration read back, SAMPLE_COUNT and STATUS at ARM, lag, peak value and its
+  neighbours, STATUS, TRIG_TIME, ``trig_out``, interrupts, all 293 correlation values and the
+  2048-pair record over APB; every start period exactly 1136 clocks, sclk and start phases.

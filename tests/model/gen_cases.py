@@ -554,7 +554,555 @@ def top_aborts():
     write_test(b)
 
 
-GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts)
+# ---- top_random: constrained-random plans on the live model ---------------------------
+RANDOM_SAMPLE_DIV = 768  # the build's SAMPLE_DIV (test.mk), for the bench's timing
+APB_CLOCKS = 6  # an access with its wait states, rounded up
+VISIT_OPS_MAX = 30  # accesses after an `at`, all done before the period ends
+STATE_NAMES = ("IDLE", "ARMED", "WAIT_TRIG", "ACQUIRE")
+LOCKED = ("THRESH", "HOLDOFF", "PRETRIG", "WINDOW")
+
+
+class RandomPlan:
+    """One random plan, its waveform grown as it goes and the reference model run along it,
+    so that each draw knows the state it lands in and the bench's timing stays possible."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.ops = []
+        self.done_tokens = []
+        self.model = lm.Model(np.zeros(0, dtype=np.int64))
+        self.cover = {}
+        self.emit("mode", "directed")
+        self.new_segment(None)
+
+    # ---- plan and waveform -------------------------------------------------------------
+    def emit(self, *fields):
+        op = [str(f) for f in fields]
+        self.ops.append(op)
+        self.model.run_op(op)
+        return op
+
+    def count(self, what):
+        self.cover[what] = self.cover.get(what, 0) + 1
+
+    def new_segment(self, reset):
+        self.offset = sum(len(t) for t in self.done_tokens)
+        self.sigma = float(self.rng.uniform(1.0, 6.0))
+        self.v0 = np.zeros(0)
+        self.v1 = np.zeros(0)
+        if reset is None:
+            self.segment_op = self.emit("segment", self.offset, 0)
+        else:
+            self.segment_op = self.emit(*reset, self.offset, 0)
+        self.clock = 0  # the bench's time: edges since the hard reset, an upper estimate
+        self.visit_ops = None
+        self.free = 2  # the first sample a new episode may use
+        self.extend_to(400)
+
+    def close_segment(self, length):
+        self.v0 = self.v0[:length]
+        self.v1 = self.v1[:length]
+        self.segment_op[-1] = str(length)
+        self.done_tokens.append((to_codes(self.v1) << 12) | to_codes(self.v0))
+
+    def sync(self):
+        self.model.code0 = [int(c) for c in to_codes(self.v0)]
+        self.model.code1 = [int(c) for c in to_codes(self.v1)]
+
+    def extend_to(self, count):
+        extra = count - len(self.v0)
+        if extra > 0:
+            self.v0 = np.concatenate([self.v0, self.rng.normal(0, self.sigma, extra)])
+            self.v1 = np.concatenate([self.v1, self.rng.normal(0, self.sigma, extra)])
+            self.sync()
+
+    def add(self, channel, start, values):
+        assert start > len(self.model.x0), "the model has already taken that sample"
+        self.extend_to(start + len(values) + 4)
+        target = self.v0 if channel == 0 else self.v1
+        target[start:start + len(values)] += values
+        self.sync()
+
+    def impulse(self, p, delay=None):
+        """A random burst on the leading channel at p and its copy delay samples later."""
+        if delay is None:
+            delay = int(self.rng.integers(-lm.MAX_LAG, lm.MAX_LAG + 1))
+            if self.rng.random() < 0.2:
+                delay = int(self.rng.choice([-lm.MAX_LAG, lm.MAX_LAG]))
+        shape = burst(float(self.rng.uniform(50, 125)), float(self.rng.uniform(3, 30)),
+                      float(self.rng.uniform(0.002, 0.12)))
+        lead, other = (0, 1) if delay >= 0 else (1, 0)
+        self.add(lead, p, shape)
+        self.add(other, p + abs(delay), float(self.rng.uniform(0.3, 1.0)) * shape)
+        self.count("impulse pairs")
+        self.delays.append(delay)
+        return delay
+
+    # ---- timing ------------------------------------------------------------------------
+    def edge(self, n, phase):
+        return n * RANDOM_SAMPLE_DIV + phase
+
+    def reachable(self, n, phase, lead=0):
+        return self.edge(n, phase) - lead >= self.clock + 2
+
+    def state(self):
+        return STATE_NAMES[self.model.state()]
+
+    def at(self, n):
+        assert self.reachable(n, lm.REG_PHASE)
+        self.extend_to(n + 4)
+        self.emit("at", n)
+        self.clock = self.edge(n, lm.REG_PHASE)
+        self.visit_ops = 0
+        self.free = max(self.free, n + 1)
+
+    def apb(self, write, name, data=0, strb=0xF):
+        assert self.visit_ops is not None and self.visit_ops < VISIT_OPS_MAX
+        addr = lm.REG[name] if isinstance(name, str) else name
+        if write and addr == lm.REG["CTRL"] and strb & 1:
+            for command, label in ((lm.CTRL_SOFT_RESET, "SOFT_RESET"), (lm.CTRL_ABORT, "ABORT"),
+                                   (lm.CTRL_ARM, "ARM"), (lm.CTRL_SW_TRIG, "SW_TRIG")):
+                if data & command:
+                    self.count(f"{label} in {self.state()}")
+                    break
+        op = self.emit("apb", int(write), hex(addr), hex(data), hex(strb))
+        self.clock += APB_CLOCKS
+        self.visit_ops += 1
+        if int(self.model.out[-1].split()[5], 16):
+            self.count("refused accesses")
+        return op
+
+    def read(self, name):
+        return self.apb(0, name)
+
+    def room(self):
+        return VISIT_OPS_MAX - self.visit_ops
+
+    def to_sample(self, n):
+        """Run the model through sample n - 1 (no op in between may touch it)."""
+        self.extend_to(n + 4)
+        self.model.advance(n - 1)
+
+    def ctrl_mode(self):
+        return self.model.ctrl & lm.CTRL_MODE_MASK
+
+    def ctrl_command(self, command):
+        self.apb(1, "CTRL", self.ctrl_mode() | command)
+
+    # ---- random register traffic ---------------------------------------------------------
+    def random_value(self, name):
+        """A legal or illegal value for a locked register, with its strobes."""
+        rng = self.rng
+        strb = 0xF if rng.random() < 0.7 else int(rng.integers(0, 16))
+        legal = rng.random() < 0.6
+        if name == "THRESH":
+            level = int(rng.integers(18, 90))
+            hyst = int(rng.integers(0, level))
+            if not legal:
+                level, hyst = ((0, 0), (level, level), (level, level + 5))[int(rng.integers(3))]
+            value = thresh(level, hyst, int(rng.integers(0, 16))) | (int(rng.integers(16)) << 28)
+            if strb & 0x3 != 0x3 and legal:
+                strb |= 0x3
+        elif name == "HOLDOFF":
+            value = int(rng.integers(0, 700)) | (int(rng.integers(0, 256)) << 24)
+            strb &= 0x9 if rng.random() < 0.5 else 0xB
+        elif name == "PRETRIG":
+            value = int(rng.integers(0, 2048)) if legal else int(rng.choice([2048, 0x1FFFF,
+                                                                               1 << 20, 4095]))
+        else:
+            value = int(rng.integers(1, 1025)) if legal else int(rng.choice([0, 1025, 2047,
+                                                                               1 << 16]))
+        return value, strb
+
+    def config_traffic(self, ops_max):
+        """Random writes to the locked registers, the modes and the indexes, then reads."""
+        rng = self.rng
+        for _ in range(int(rng.integers(2, ops_max + 1))):
+            if self.room() < 8:
+                break
+            kind = rng.random()
+            if kind < 0.7:
+                name = LOCKED[int(rng.integers(4))]
+                value, strb = self.random_value(name)
+                self.apb(1, name, value, strb)
+                if rng.random() < 0.5:
+                    self.read(name)
+            elif kind < 0.8:
+                self.apb(1, "BUF_INDEX", int(rng.choice([0, int(rng.integers(0, 2048)), 2048,
+                                                         1 << 12])), int(rng.integers(1, 16)))
+            elif kind < 0.9:
+                self.apb(1, "CORR_INDEX", int(rng.choice([0, int(rng.integers(0, 293)), 293,
+                                                          511])), int(rng.integers(1, 16)))
+            else:
+                self.apb(1, "IRQ_ENABLE", int(rng.integers(0, 16)))
+        # Keep the measurement short enough for the run: HOLDOFF under 700.
+        if self.model.holdoff >= 700 and self.model.state() == lm.STATE_IDLE:
+            self.apb(1, "HOLDOFF", int(rng.integers(0, 300)))
+
+    def status_reads(self, count=3):
+        names = ("STATUS", "IRQ_STATUS", "TRIG_TIME", "SAMPLE_COUNT", "LIVE", "RESULT_LAG",
+                 "PEAK_VALUE", "PEAK_PREV", "PEAK_NEXT", "BUF_DATA", "CORR_DATA", "BUF_INDEX",
+                 "CORR_INDEX", "CTRL")
+        self.read("STATUS")
+        for _ in range(count):
+            if self.room() < 2:
+                break
+            self.read(names[int(self.rng.integers(len(names)))])
+        self.emit("irqpin")
+
+    def readback_traffic(self):
+        """BUF_DATA and CORR_DATA at a random index, right data or refused."""
+        rng = self.rng
+        if self.room() < 6:
+            return
+        self.apb(1, "BUF_INDEX", int(rng.integers(0, 2048)))
+        for _ in range(int(rng.integers(1, 4))):
+            self.read("BUF_DATA")
+        self.apb(1, "CORR_INDEX", int(rng.integers(0, 293)))
+        for _ in range(int(rng.integers(1, 4))):
+            self.read("CORR_DATA")
+        self.read("BUF_INDEX")
+        self.read("CORR_INDEX")
+
+    def clear_traffic(self):
+        if self.rng.random() < 0.6 and self.room() >= 2:
+            self.apb(1, "IRQ_STATUS", int(self.rng.integers(0, 16)) | 0x1)
+            self.apb(1, "STATUS", 0x70000 if self.rng.random() < 0.7 else 0x10000)
+
+    # ---- bad input -------------------------------------------------------------------------
+    def bad_input(self, first, last):
+        """A few faults on frames first..last: nonzero leading bits, stuck sdata, a late
+        converter, on either channel, never two on one frame."""
+        rng = self.rng
+        used = set()
+        for _ in range(int(rng.integers(0, 4))):
+            if last - first < 8:
+                return
+            frame = int(rng.integers(first, last - 6))
+            count = int(rng.integers(1, 5))
+            frames = set(range(frame, frame + count))
+            if frames & used:
+                continue
+            used |= frames
+            channel = int(rng.integers(2))
+            kind = rng.random()
+            if kind < 0.35:
+                self.emit("badlead", channel, frame, hex(int(rng.integers(1, 16))))
+                self.count(f"leading-bit faults ch{channel}")
+            elif kind < 0.55:
+                self.emit("stuck", channel, frame, count, 1)
+                self.count("stuck-high runs")
+            elif kind < 0.75:
+                self.emit("stuck", channel, frame, count, 0)
+                self.count("stuck-low runs")
+            else:
+                late = int(rng.choice([40, 50, 75, 90]))
+                self.emit("late", channel, frame, count, late)
+                self.count("late converter runs" if late > 60 else "slow converter runs")
+
+    # ---- timed commands ----------------------------------------------------------------------
+    def pick_phase(self, n, low, high, pulse_after, avoid_strobe):
+        """A phase in low..high whose command pulse is clear of a hazard; None if none."""
+        for _ in range(40):
+            # Mid-frame, mid-sweep or in the idle clocks of the period, a third each.
+            region = self.rng.random()
+            if region < 0.35:
+                phase = int(self.rng.integers(low, lm.TAG_PHASE - 12))
+            elif region < 0.7:
+                phase = int(self.rng.integers(lm.TAG_PHASE + 13, 400))
+            else:
+                phase = int(self.rng.integers(low, high))
+            if avoid_strobe and lm.TAG_PHASE - 12 <= phase <= lm.TAG_PHASE + 12:
+                continue
+            if not any(self.model.hazard(n, phase + d) for d in pulse_after):
+                return phase
+        return None
+
+    def timed(self, kind, n):
+        """ABORT, SOFT_RESET or hard reset at a random clock of period n; False if no clock
+        of n is clear."""
+        self.to_sample(n)
+        state = self.state()
+        div = RANDOM_SAMPLE_DIV
+        if kind == "abort":
+            phase = self.pick_phase(n, 2, div, (2,), True)
+        elif kind == "softreset":
+            phase = self.pick_phase(n, 0, div - 6, (2, 3, 4), True)
+        else:
+            phase = self.pick_phase(n, 0, div - 2, (0, 1), True)
+        if phase is None or not self.reachable(n, phase, 2):
+            return False
+        if kind == "abort":
+            self.emit("abort", n, phase)
+            self.count(f"ABORT in {state}")
+            self.clock = self.edge(n, phase) + 2
+        elif kind == "softreset":
+            self.emit("softreset", n, phase)
+            self.count(f"SOFT_RESET in {state}")
+            self.count("soft resets mid-frame" if phase < lm.SAMPLE_PHASE else
+                       "soft resets mid-sweep" if phase <= 400 else "soft resets idle clocks")
+            self.clock = self.edge(n, phase) + 3
+        else:
+            self.count(f"hard reset in {state}")
+            self.count("hard resets mid-frame" if phase < lm.SAMPLE_PHASE else
+                       "hard resets mid-sweep" if phase <= 400 else "hard resets idle clocks")
+            self.close_segment(n + 2)
+            self.new_segment(["hardreset", n, phase, int(self.rng.integers(1, 40))])
+            return True
+        self.visit_ops = None
+        self.free = max(self.free, n + 1)
+        return True
+
+    # ---- one measurement episode -------------------------------------------------------------
+    def episode(self):
+        rng = self.rng
+        n = self.free
+        self.at(n)
+        self.status_reads(2)
+        self.readback_traffic()
+        self.clear_traffic()
+        # Commands that IDLE ignores (a soft reset here cuts nothing and keeps the record).
+        for command in (lm.CTRL_ABORT, lm.CTRL_SW_TRIG, lm.CTRL_SOFT_RESET):
+            if rng.random() < 0.3:
+                self.ctrl_command(command)
+        self.config_traffic(8)
+        ending = str(rng.choice(["measure", "complete", "auto", "abort", "softreset", "hard"],
+                                p=[0.2, 0.2, 0.15, 0.2, 0.15, 0.1]))
+        auto = ending == "auto" or (ending in ("abort", "softreset", "hard") and
+                                    rng.random() < 0.3)
+        ch_en = int(rng.integers(0, 4)) if rng.random() < 0.3 else 3
+        irq_enable = int(rng.integers(0, 16))
+        if ending == "measure":
+            irq_enable |= lm.IRQ_RESULT
+        self.apb(1, "CTRL", (ch_en << 8) | (lm.CTRL_AUTO_REARM if auto else 0))
+        self.apb(1, "IRQ_ENABLE", irq_enable)
+        if self.model.window > 700 and rng.random() < 0.5:
+            self.apb(1, "WINDOW", int(rng.integers(1, 300)))
+        # Arm: a timed ARM early in the next period, an ARM with an access back to back
+        # (refused while armed), or a CTRL write in this visit.
+        how = rng.random()
+        if ending != "measure" and how < 0.25:
+            self.ctrl_command(lm.CTRL_ARM | (lm.CTRL_SW_TRIG if rng.random() < 0.3 else 0))
+            a_n = n
+        else:
+            a_n = n + 1
+            phase = int(rng.integers(0, 48))
+            assert self.reachable(a_n, phase)
+            state = self.state()
+            if how < 0.6:
+                self.emit("arm", a_n, phase)
+                self.clock = self.edge(a_n, phase) + 8
+            else:
+                write = rng.random() < 0.4
+                name = LOCKED[int(rng.integers(4))] if write else str(
+                    rng.choice(["BUF_DATA", "CORR_DATA", "STATUS"]))
+                value, strb = self.random_value(name) if write else (0, 0)
+                self.emit("b2b", a_n, phase, lm.CTRL_ARM, int(write), hex(lm.REG[name]),
+                          hex(value), hex(strb))
+                if int(self.model.out[-1].split()[8], 16):
+                    self.count("refused accesses")
+                self.clock = self.edge(a_n, phase) + 14
+            self.count(f"ARM in {state}")
+            self.visit_ops = None
+        meas = self.model.meas
+        if meas is None:
+            return
+        self.count("measurements armed")
+        enable = meas.enable
+        window, pretrig = meas.window, meas.pretrig
+        # The trigger: an impulse pair after the enable, a software trigger, or both.
+        trig_at = enable + int(rng.integers(0, 120))
+        sw_only = ch_en == 0 or rng.random() < 0.15
+        if not sw_only:
+            self.impulse(trig_at + 1)
+        end_guess = trig_at + max(window, lm.BUF_DEPTH - pretrig) + 2
+        self.extend_to(end_guess + 400)
+        # Faults on frames ahead, before the window can end.
+        self.bad_input(a_n + 2, trig_at + min(window, lm.BUF_DEPTH - pretrig))
+        # Visits while armed: reads (readback refused), locked writes (refused), commands
+        # landing in each state.
+        visits = sorted(set(int(v) for v in rng.integers(a_n + 2, end_guess, 3)))
+        if sw_only or rng.random() < 0.3:
+            visits.append(int(rng.integers(max(a_n + 2, enable - 40), trig_at + 1)))
+            visits = sorted(set(visits))
+        sw_done = False
+        for v in visits:
+            if ending == "abort" and rng.random() < 0.2:
+                break
+            if v < self.free or not self.reachable(v, lm.REG_PHASE):
+                continue
+            self.at(v)
+            self.status_reads(2)
+            if rng.random() < 0.5:
+                name = LOCKED[int(rng.integers(4))]
+                value, strb = self.random_value(name)
+                self.apb(1, name, value, strb)
+            if rng.random() < 0.4:
+                self.read("BUF_DATA")
+                self.read("CORR_DATA")
+            if rng.random() < 0.2:
+                self.ctrl_command(lm.CTRL_ARM)  # ignored while armed
+            if (sw_only and not sw_done and v >= enable - 40) or rng.random() < 0.15:
+                self.ctrl_command(lm.CTRL_SW_TRIG)
+                sw_done = True
+        if sw_only and not sw_done:
+            v = max(self.free, enable)
+            self.at(v)
+            self.ctrl_command(lm.CTRL_SW_TRIG)
+        self.finish_episode(ending, a_n, end_guess)
+
+    def finish_episode(self, ending, a_n, end_guess):
+        rng = self.rng
+        if ending in ("abort", "softreset", "hard"):
+            for _ in range(20):
+                n = int(rng.integers(max(self.free, a_n), end_guess + 60))
+                if self.timed(ending, n):
+                    break
+            else:
+                self.at(max(self.free, a_n))
+                self.ctrl_command(lm.CTRL_ABORT)
+            if ending != "hard":
+                self.after_visit(self.free + int(rng.integers(1, 5)))
+            return
+        meas = self.model.meas
+        if meas is None:
+            self.after_visit(self.free)
+            return
+        self.wait_trigger(meas)
+        if ending == "measure" and self.model.meas is meas:
+            end = max(meas.trig + meas.window - 1, meas.trig + lm.BUF_DEPTH - 1 - meas.pretrig)
+            self.extend_to(end + lm.READBACK_PERIODS + 40)
+            case_id = self.cover.get("full readbacks", 0)
+            self.emit("measure", case_id, 0, 0)
+            self.count("full readbacks")
+            self.free = self.model.pending_clear_after
+            self.clock = self.edge(self.free, 0)
+            self.visit_ops = None
+            return
+        if ending == "auto":
+            # Chain measurements through auto re-arm, then stop the chain.
+            for _ in range(int(rng.integers(1, 3))):
+                self.run_to_end(meas)
+                meas = self.model.meas
+                if meas is None:
+                    break
+                self.count("auto re-arms")
+                self.after_visit(self.free)
+                if rng.random() < 0.5:
+                    self.impulse(max(meas.enable, len(self.model.x0) + 2) +
+                                 int(rng.integers(0, 60)))
+                else:
+                    self.ctrl_command(lm.CTRL_SW_TRIG)
+                end_guess = max(meas.enable, len(self.model.x0)) + lm.BUF_DEPTH + 200
+                self.extend_to(end_guess + 400)
+            if self.model.meas is not None:
+                stop = rng.random()
+                v = self.free + int(rng.integers(0, 600))
+                if stop < 0.4:
+                    self.after_visit(v)
+                    self.apb(1, "CTRL", self.ctrl_mode() & ~lm.CTRL_AUTO_REARM)
+                    self.run_to_end(self.model.meas)
+                elif stop < 0.7:
+                    self.after_visit(v)
+                    self.ctrl_command(lm.CTRL_ABORT)
+                elif not self.timed("softreset", v):
+                    self.after_visit(v)
+                    self.ctrl_command(lm.CTRL_SOFT_RESET)
+            self.after_visit(self.free + 1)
+            return
+        self.run_to_end(meas)
+        self.after_visit(self.free)
+
+    def wait_trigger(self, meas):
+        """Run the model to the trigger; a software trigger when nothing has fired 150
+        samples after the enable."""
+        while self.model.meas is meas and meas.trig is None:
+            n = len(self.model.x0)
+            self.extend_to(n + 600)
+            if n >= max(meas.enable, self.free) + 150 and self.reachable(n, lm.REG_PHASE):
+                self.at(n)
+                self.ctrl_command(lm.CTRL_SW_TRIG)
+                self.count("late software triggers")
+            self.model.advance(n)
+
+    def run_to_end(self, meas):
+        """Let the measurement run out."""
+        self.wait_trigger(meas)
+        while self.model.meas is meas:
+            n = len(self.model.x0)
+            self.extend_to(n + 600)
+            self.model.advance(n)
+        self.free = max(self.free, len(self.model.x0))
+        self.count("measurements ended")
+
+    def after_visit(self, n):
+        """Registers, readback and interrupts at sample n."""
+        n = max(n, self.free)
+        while not self.reachable(n, lm.REG_PHASE):
+            n += 1
+        self.at(n)
+        self.status_reads(6)
+        for name in ("RESULT_LAG", "PEAK_VALUE", "STATUS"):
+            self.read(name)
+        self.readback_traffic()
+        self.clear_traffic()
+        self.emit("irqpin")
+
+
+def top_random_plan(name, seed, episodes):
+    plan = RandomPlan(name, seed)
+    plan.delays = []
+    for _ in range(episodes):
+        plan.episode()
+    n = plan.free + 2
+    plan.at(n)
+    plan.status_reads(4)
+    plan.emit("tally")
+    plan.close_segment(n + 30)
+    tokens = np.concatenate(plan.done_tokens)
+    final = lm.run_model(plan.ops, tokens)  # the finished plan must run through the model
+    assert final.tally == plan.model.tally, (final.tally, plan.model.tally)
+    base = os.path.join(CASES_DIR, name)
+    with open(base + ".hex", "w") as wave:
+        wave.write(f"// {name} waveform: {HEADER}\n")
+        wave.write("// one token per sample period: code of channel 1 (bits 23:12) and of "
+                   "channel 0 (bits 11:0)\n")
+        for start in range(0, len(tokens), 16):
+            wave.write(" ".join(f"{int(t):06x}" for t in tokens[start:start + 16]) + "\n")
+    tally = final.tally
+    with open(base + ".plan", "w") as out:
+        out.write(f"# {name} plan: {HEADER}\n")
+        out.write("# operations in time order; sample numbers count from the last hard "
+                  "reset\n")
+        out.write(f"# seed {seed}, {episodes} episodes; model tally: {tally['trig']} "
+                  f"triggers, {tally['done']} measurements ended, {tally['result']} "
+                  f"results, {tally['err0']}/{tally['err1']} bad frames\n")
+        for key in sorted(plan.cover):
+            out.write(f"# {key}: {plan.cover[key]}\n")
+        if plan.delays:
+            out.write(f"# impulse delays {min(plan.delays)}..{max(plan.delays)}\n")
+        for op in plan.ops:
+            out.write(" ".join(op) + "\n")
+        out.write("end\n")
+    print(f"{name}: {len(tokens)} samples, {tally}")
+    return plan
+
+
+def top_random_s1():
+    top_random_plan("top_random_s1", 701, 8)
+
+
+def top_random_s2():
+    top_random_plan("top_random_s2", 702, 8)
+
+
+def top_random_long():
+    top_random_plan("top_random_long", 703, 80)
+
+
+GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts,
+              top_random_s1, top_random_s2, top_random_long)
 
 
 def main():

@@ -29,6 +29,11 @@ TRIG_LAST_DROP = SAMPLE_PHASE + 2  # the entry clock of a sample in trig and the
 CORR_STROBE = TAG_PHASE + 1  # the tagged strobe at corr, clock 0 of its pipeline
 PEAK_DONE = CORR_STROBE + 7 + 2 * MAX_LAG + 3  # done, 3 clocks after the last lag
 RECORD_WRITE = CORR_STROBE  # capbuf writes a sample on the clock of its strobe
+REG_PHASE = 500  # the bench's register traffic after an `at`
+# The pin is sampled 60 ns after the launching sclk edge: a converter answering within
+# LATE_NS_SAFE gives the right bit, one answering after LATE_NS_MIN the bit before it.
+LATE_NS_SAFE = 55
+LATE_NS_MIN = 65
 # The bench finishes reading a measurement back within this many sample periods of its end
 # (about 13,000 clocks: 17 periods at the shortest legal SAMPLE_DIV of 768).
 READBACK_PERIODS = 24
@@ -47,9 +52,15 @@ PRETRIG_RESET = 256
 WINDOW_RESET = 1024
 CTRL_ARM, CTRL_ABORT, CTRL_SOFT_RESET, CTRL_SW_TRIG = 0x1, 0x2, 0x4, 0x8
 CTRL_MODE_MASK = 0x310
+CTRL_AUTO_REARM = 0x10
 IRQ_TRIG, IRQ_RESULT, IRQ_RECORD, IRQ_ADC_ERR = 0x1, 0x2, 0x4, 0x8
 STATE_IDLE, STATE_ARMED, STATE_WAIT_TRIG, STATE_ACQUIRE = 0, 1, 2, 3
 STICKY_MASK = 0x70000
+# STATUS fields: STATE 1:0, ARMED 2, TRIGGERED 3, FIRST_CH 5:4, RESULT_VALID 6, OUT_OF_RANGE 7,
+# RECORD_READY 8, PRIMED 9.
+STATUS_STATE, STATUS_ARMED, STATUS_TRIGGERED, STATUS_FIRST_CH = 0x3, 0x4, 0x8, 0x30
+STATUS_RESULT_VALID, STATUS_OUT_OF_RANGE, STATUS_RECORD_READY = 0x40, 0x80, 0x100
+STATUS_PRIMED = 0x200
 
 
 def code_to_sample(code):
@@ -88,6 +99,24 @@ def thresh_fields(thresh):
     return thresh & 0xFF, (thresh >> 8) & 0xFF, (thresh >> 16) & 0xF
 
 
+def status_after_command(held, command, accepted):
+    """STATUS read back to back with a command write, from the STATUS held before it: from
+    the clock after the write completes an accepted ARM shows ARMED with no trigger, result
+    or record (FIRST_CH and PRIMED kept), a SOFT_RESET shows every measurement field 0; the
+    sticky bits are kept. An ARM ignored while armed changes nothing."""
+    if command == CTRL_ARM:
+        if not accepted:
+            return held
+        cleared = (STATUS_STATE | STATUS_TRIGGERED | STATUS_RESULT_VALID | STATUS_OUT_OF_RANGE
+                   | STATUS_RECORD_READY)
+        return (held & ~cleared) | STATE_ARMED | STATUS_ARMED
+    if command == CTRL_SOFT_RESET:
+        return held & ~(STATUS_STATE | STATUS_ARMED | STATUS_TRIGGERED | STATUS_FIRST_CH
+                        | STATUS_RESULT_VALID | STATUS_OUT_OF_RANGE | STATUS_RECORD_READY
+                        | STATUS_PRIMED)
+    raise SystemExit(f"model: b2b command {command:#x}")
+
+
 class Measurement:
     def __init__(self, a0, holdoff, pretrig, window, ch_en, prime_start):
         self.a0, self.holdoff, self.pretrig, self.window = a0, holdoff, pretrig, window
@@ -110,6 +139,10 @@ class Model:
         self.results = []
         self.mode_stats = False
         self.last_time = (0, 0)
+        self.total = 0
+        # Events of the whole plan, for the tally a random plan ends with.
+        self.tally = dict(trig=0, done=0, result=0, err0=0, err1=0)
+        self.reg_phase = False  # the last timed op was an `at`: commands land after the sweep
 
     # ---- hard reset: a new segment ---------------------------------------------------
     def hard_reset(self, offset, length):
@@ -117,6 +150,10 @@ class Model:
         self.code0 = [int(t) & 0xFFF for t in tokens]
         self.code1 = [(int(t) >> 12) & 0xFFF for t in tokens]
         self.bad = [set(), set()]
+        # Frames whose pin the bench holds low (code 0, a good frame) or whose converter
+        # answers after the sampling instant (each bit is taken one sclk late).
+        self.stuck_low = [set(), set()]
+        self.late = [set(), set()]
         self.x0, self.x1, self.err = [], [], []
         self.base = [0, 0]
         self.active = [False, False]
@@ -162,6 +199,12 @@ class Model:
             if n in self.bad[c]:
                 value = self.prev[c]
                 err_bits |= 1 << c
+            elif n in self.stuck_low[c]:
+                value = code_to_sample(0)
+            elif n in self.late[c]:
+                # The pin is sampled before the bit changes: the line's idle 0, then the
+                # leading bits and code bits 11..1.
+                value = code_to_sample(self.sample_code(c, n) >> 1)
             else:
                 value = code_to_sample(self.sample_code(c, n))
             self.prev[c] = value
@@ -187,6 +230,8 @@ class Model:
         if err_bits:
             self.sticky |= err_bits << 16
             self.irq_status |= IRQ_ADC_ERR
+            self.tally["err0"] += err_bits & 1
+            self.tally["err1"] += err_bits >> 1
         meas = self.meas
         if meas is not None and meas.trig is None:
             ch_en = meas.ch_en
@@ -200,6 +245,7 @@ class Model:
                 self.first_ch = mask
                 self.trig_time = n
                 self.irq_status |= IRQ_TRIG
+                self.tally["trig"] += 1
         if meas is not None and meas.trig is not None:
             if n == meas.trig + BUF_DEPTH - 1 - meas.pretrig:
                 meas.record_done = True
@@ -220,25 +266,53 @@ class Model:
                 self.done_meas = meas
                 self.result_valid = True
                 self.irq_status |= IRQ_RESULT
+                self.tally["result"] += 1
             if meas.record_done and meas.result_done:
                 self.meas = None
+                self.tally["done"] += 1
+                if self.ctrl & CTRL_AUTO_REARM:
+                    # Straight back to ARMED with an arm pulse: the record goes, the result
+                    # stays, a software trigger requested in ACQUIRE carries over.
+                    self.meas = Measurement(n + 1, self.holdoff, self.pretrig, self.window,
+                                            (self.ctrl >> 8) & 3, self.prime_start)
+                    self.meas.sw_req = meas.sw_req
+                    self.rec_valid = False
 
     def advance(self, last):
         """Tag every sample up to and including `last`."""
         while len(self.x0) <= last:
             self.step()
 
-    def at(self, n, phase):
+    def at(self, n, phase, any_phase=False):
         """Bring the stream to the time of an edge of phase `phase` in period n."""
         if (n, phase) < self.last_time:
             raise SystemExit(f"model: plan goes back in time to sample {n} phase {phase}")
         self.last_time = (n, phase)
+        self.reg_phase = False
         if self.pending_clear_after is not None and n < self.pending_clear_after:
             raise SystemExit(f"model: op at sample {n} overlaps the readback before "
                              f"{self.pending_clear_after}")
-        if TAG_PHASE - 12 <= phase <= 400:
+        if TAG_PHASE - 12 <= phase <= 400 and not any_phase:
             raise SystemExit(f"model: phase {phase} is too close to the sample strobe or sweep")
         self.advance(n if phase > TAG_PHASE else n - 1)
+
+    def hazard(self, n, clock):
+        """True when a pulse reaching the datapath on `clock` of period n falls within a few
+        clocks of a record's completion, a peak's done or a measurement's end, where the
+        outcome turns on the exact clock."""
+        meas = self.meas
+        if meas is None:
+            return False
+        if meas.trig is None:
+            # The trigger sample is not known yet: any sample from the enable on may end
+            # nothing, but a trigger on it is decided near the strobe.
+            return n >= meas.enable and TAG_PHASE - 10 <= clock <= TAG_PHASE + 10
+        ends = (meas.trig + BUF_DEPTH - 1 - meas.pretrig, meas.trig + meas.window - 1)
+        if n == ends[0] and RECORD_WRITE - 10 <= clock <= RECORD_WRITE + 12:
+            return True
+        if n == ends[1] and PEAK_DONE - 12 <= clock <= PEAK_DONE + 10:
+            return True
+        return False
 
     # ---- derived register values -----------------------------------------------------
     def state(self):
@@ -379,6 +453,15 @@ class Model:
         raise AssertionError(f"unhandled address {addr:#x}")
 
     def command(self, command, armed):
+        if command in (CTRL_ARM, CTRL_SOFT_RESET) and self.reg_phase:
+            # Written after an `at`, between the sweep and the next frame: the next sample
+            # is a0 or the first one after the soft reset, with nothing cut.
+            n = self.last_time[0]
+            if command == CTRL_ARM:
+                self.arm(n + 1)
+            else:
+                self.soft_reset(n, REG_PHASE)
+            return
         if command == CTRL_ABORT:
             if armed:
                 self.meas = None
@@ -409,6 +492,13 @@ class Model:
             first = n + 1
         else:
             raise SystemExit("model: soft reset too close to the sample strobe")
+        if len(self.x0) == n and first == n + 1:
+            # Written during the sweep of sample n: the pulse reaches the datapath 2 to 4
+            # clocks after the write's setup edge, before or after the peak's done.
+            if self.hazard(n, phase + 2) or self.hazard(n, phase + 4):
+                raise SystemExit(f"model: soft reset at sample {n} phase {phase} on the "
+                                 "clocks of a record, result or measurement end")
+            self.step(result_dropped=phase + 4 < PEAK_DONE)
         assert len(self.x0) == first
         self.base = [0, 0]
         self.active = [False, False]
@@ -439,6 +529,11 @@ class Model:
             if meas is not None and clock < RECORD_WRITE + 8 and (
                     n == trig + BUF_DEPTH - 1 - meas.pretrig):
                 raise SystemExit("model: abort on the clocks of the record's last write")
+            # A window that ends the measurement: from win_done on the state is IDLE (or
+            # re-armed) and the abort no longer reaches the peak's pipeline the same way.
+            if meas is not None and n == trig + meas.window - 1 and (
+                    n >= trig + BUF_DEPTH - 1 - meas.pretrig) and abs(clock - PEAK_DONE) <= 6:
+                raise SystemExit("model: abort on the clocks of a measurement's end")
             self.step(result_dropped=clock < PEAK_DONE)
         self.command(CTRL_ABORT, self.state() != STATE_IDLE)
 
@@ -447,92 +542,169 @@ class Model:
         self.out.append(" ".join(f if isinstance(f, str) else f"{u32(f):x}" for f in fields))
 
     def run(self, ops):
-        total = 0
         for op in ops:
-            kind = op[0]
-            args = [int(a, 0) for a in op[1:]] if kind != "mode" else []
-            if kind == "mode":
-                self.mode_stats = op[1] == "stats"
-                self.emit("mode", int(self.mode_stats))
-            elif kind in ("segment", "hardreset"):
-                if kind == "hardreset":
-                    n, phase, low, offset, length = args
-                    self.at(n, phase)
-                    total += len(self.x0) + 2 * READBACK_PERIODS
-                    self.emit("hardreset", n, phase, low, offset, length)
-                else:
-                    offset, length = args
-                    self.emit("segment", offset, length)
-                self.hard_reset(offset, length)
-                self.last_time = (0, 0)
-                self.pending_clear_after = None
-            elif kind == "badlead":
-                channel, frame, pattern = args
-                if frame < len(self.x0):
-                    raise SystemExit(f"model: leading-bit fault on frame {frame} comes late")
-                if pattern & ((1 << LEAD_BITS) - 1):
-                    self.bad[channel].add(frame)
-                self.emit("badlead", channel, frame, pattern)
-            elif kind == "config":
-                n, thresh, holdoff, pretrig, window, ctrl, irq_enable = args
-                self.at(n, 500)
-                for addr, value in ((REG["THRESH"], thresh), (REG["HOLDOFF"], holdoff),
-                                    (REG["PRETRIG"], pretrig), (REG["WINDOW"], window),
-                                    (REG["CTRL"], ctrl & CTRL_MODE_MASK),
-                                    (REG["IRQ_ENABLE"], irq_enable)):
-                    err, _ = self.apb(True, addr, value, 0xF)
-                    if err:
-                        raise SystemExit(f"model: config value {value:#x} at {addr:#x} refused")
-                self.emit("config", n, thresh, holdoff, pretrig, window, ctrl, irq_enable)
-            elif kind == "arm":
-                n, phase = args
-                if phase > SAMPLE_PHASE - 10:
-                    raise SystemExit("model: the bench arms before the sample strobe only")
-                self.at(n, phase)
-                self.arm(n)
-                self.emit("arm", n, phase, len(self.x0), self.status())
-            elif kind == "swtrig":
-                self.command(CTRL_SW_TRIG, self.state() != STATE_IDLE)
-                self.emit("swtrig")
-            elif kind == "softreset":
-                n, phase = args
-                self.at(n, phase)
-                self.soft_reset(n, phase)
-                self.emit("softreset", n, phase)
-            elif kind == "live":
-                n = args[0]
-                self.at(n, 500)
-                self.emit("live", n, self.live())
-            elif kind == "at":
-                n = args[0]
-                self.at(n, 500)
-                self.emit("at", n)
-            elif kind == "apb":
-                write, addr, data, strb = args
-                err, value = self.apb(bool(write), addr, data, strb)
-                self.emit("apb", write, addr, data, strb, err, value)
-            elif kind == "armb2b":
-                # ARM and, back to back with it, a write that the lock must refuse.
-                n, phase, addr, data = args
-                self.at(n, phase)
-                self.arm(n)
-                err, _ = self.apb(True, addr, data, 0xF)
-                self.emit("armb2b", n, phase, addr, data, err, len(self.x0), self.status())
-            elif kind == "abort":
-                n, phase = args
-                self.abort(n, phase)
-                self.emit("abort", n, phase)
-            elif kind == "tone":
-                pass
-            elif kind == "measure":
-                self.measure(int(op[1], 0), int(op[2], 0), int(op[3], 0))
-            elif kind == "end":
-                pass
-            else:
-                raise SystemExit(f"model: unknown op {kind}")
-        total += len(self.x0) + 2 * READBACK_PERIODS + 300
-        self.out.insert(0, f"limit {int(total * SAMPLE_DIV * 1.3):x}")
+            self.run_op(op)
+        self.finish()
+
+    def finish(self):
+        self.total += len(self.x0) + 2 * READBACK_PERIODS + 300
+        self.out.insert(0, f"limit {int(self.total * SAMPLE_DIV * 1.3):x}")
         self.emit("end")
+
+    def run_op(self, op):
+        kind = op[0]
+        args = [int(a, 0) for a in op[1:]] if kind != "mode" else []
+        if kind == "mode":
+            self.mode_stats = op[1] == "stats"
+            self.emit("mode", int(self.mode_stats))
+        elif kind in ("segment", "hardreset"):
+            if kind == "hardreset":
+                n, phase, low, offset, length = args
+                self.hard_reset_at(n, phase)
+                self.total += len(self.x0) + 2 * READBACK_PERIODS
+                self.emit("hardreset", n, phase, low, offset, length)
+            else:
+                offset, length = args
+                self.emit("segment", offset, length)
+            self.hard_reset(offset, length)
+            self.last_time = (0, 0)
+            self.pending_clear_after = None
+        elif kind == "badlead":
+            channel, frame, pattern = args
+            if frame < len(self.x0):
+                raise SystemExit(f"model: leading-bit fault on frame {frame} comes late")
+            if pattern & ((1 << LEAD_BITS) - 1):
+                self.bad[channel].add(frame)
+            self.emit("badlead", channel, frame, pattern)
+        elif kind in ("stuck", "late"):
+            # The bench holds a channel's sdata pin at a level, or delays its converter's
+            # bits, from phase 0 of `frame` for `count` frames.
+            channel, frame, count, value = args
+            if frame <= len(self.x0):
+                raise SystemExit(f"model: {kind} fault on frame {frame} comes late")
+            frames = range(frame, frame + count)
+            if kind == "stuck":
+                # High: the leading bits are ones, a bad frame. Low: a good frame of code 0.
+                (self.bad if value else self.stuck_low)[channel].update(frames)
+            elif value >= LATE_NS_MIN:
+                self.late[channel].update(frames)
+            elif value > LATE_NS_SAFE:
+                raise SystemExit(f"model: converter delay {value} ns is at the sampling instant")
+            self.emit(kind, channel, frame, count, value)
+        elif kind == "config":
+            n, thresh, holdoff, pretrig, window, ctrl, irq_enable = args
+            self.at(n, 500)
+            for addr, value in ((REG["THRESH"], thresh), (REG["HOLDOFF"], holdoff),
+                                (REG["PRETRIG"], pretrig), (REG["WINDOW"], window),
+                                (REG["CTRL"], ctrl & CTRL_MODE_MASK),
+                                (REG["IRQ_ENABLE"], irq_enable)):
+                err, _ = self.apb(True, addr, value, 0xF)
+                if err:
+                    raise SystemExit(f"model: config value {value:#x} at {addr:#x} refused")
+            self.reg_phase = True
+            self.emit("config", n, thresh, holdoff, pretrig, window, ctrl, irq_enable)
+        elif kind == "arm":
+            n, phase = args
+            if phase > SAMPLE_PHASE - 10:
+                raise SystemExit("model: the bench arms before the sample strobe only")
+            self.at(n, phase)
+            self.arm(n)
+            self.emit("arm", n, phase, len(self.x0), self.status())
+        elif kind == "swtrig":
+            self.command(CTRL_SW_TRIG, self.state() != STATE_IDLE)
+            self.emit("swtrig")
+        elif kind == "softreset":
+            n, phase = args
+            if TAG_PHASE - 12 <= phase <= 400:
+                # During the sweep of sample n: the stream up to n - 1, then sample n with
+                # the reset landing in its sweep.
+                self.at(n, SAMPLE_PHASE - 20)
+                self.last_time = (n, phase)
+            else:
+                self.at(n, phase)
+            self.soft_reset(n, phase)
+            self.emit("softreset", n, phase)
+        elif kind == "live":
+            n = args[0]
+            self.at(n, 500)
+            self.reg_phase = True
+            self.emit("live", n, self.live())
+        elif kind == "at":
+            n = args[0]
+            self.at(n, 500)
+            self.reg_phase = True
+            self.emit("at", n)
+        elif kind == "apb":
+            write, addr, data, strb = args
+            err, value = self.apb(bool(write), addr, data, strb)
+            self.emit("apb", write, addr, data, strb, err, value)
+        elif kind == "armb2b":
+            # ARM and, back to back with it, a write that the lock must refuse.
+            n, phase, addr, data = args
+            self.at(n, phase)
+            self.arm(n)
+            err, _ = self.apb(True, addr, data, 0xF)
+            self.emit("armb2b", n, phase, addr, data, err, len(self.x0), self.status())
+        elif kind == "b2b":
+            # A command write (ARM or SOFT_RESET) at an edge and, back to back with it, any
+            # access; the register values after both.
+            n, phase, command, write, addr, data, strb = args
+            self.at(n, phase)
+            # A read returns the values held at the clock of its setup phase, the clock on
+            # which the command is registered: the registers before it. The readback rules
+            # and STATUS count from that clock, so BUF_DATA and CORR_DATA are judged after
+            # it and STATUS shows the command's view of the registers before it.
+            held = None
+            if not write and addr not in (REG["BUF_DATA"], REG["CORR_DATA"]):
+                held = self.read_value(addr)
+                if addr == REG["STATUS"]:
+                    held = status_after_command(held, command,
+                                                self.state() == STATE_IDLE)
+            if command == CTRL_ARM:
+                self.arm(n if phase < SAMPLE_PHASE - 8 else n + 1)
+            elif command == CTRL_SOFT_RESET:
+                self.soft_reset(n, phase)
+            else:
+                raise SystemExit(f"model: b2b command {command:#x}")
+            err, value = self.apb(bool(write), addr, data, strb)
+            if held is not None and not err:
+                value = held
+            self.emit("b2b", n, phase, command, write, addr, data, strb, err, value,
+                      len(self.x0), self.status())
+        elif kind == "abort":
+            n, phase = args
+            self.abort(n, phase)
+            self.emit("abort", n, phase)
+        elif kind == "irqpin":
+            self.emit("irqpin", int((self.irq_status & self.irq_enable) != 0))
+        elif kind == "tally":
+            tally = self.tally
+            self.emit("tally", tally["trig"], tally["done"], tally["result"], tally["err0"],
+                      tally["err1"])
+        elif kind == "tone":
+            pass
+        elif kind == "measure":
+            self.measure(int(op[1], 0), int(op[2], 0), int(op[3], 0))
+        elif kind == "end":
+            pass
+        else:
+            raise SystemExit(f"model: unknown op {kind}")
+
+    def hard_reset_at(self, n, phase):
+        """The stream up to a hard reset at the edge of phase `phase` in period n: a sample
+        in its sweep when the reset comes keeps what happened before it."""
+        if TAG_PHASE - 12 <= phase <= 400:
+            self.at(n, SAMPLE_PHASE - 20)
+            self.last_time = (n, phase)
+            if phase >= TAG_PHASE + 12:
+                if self.hazard(n, phase):
+                    raise SystemExit(f"model: hard reset at sample {n} phase {phase} on the "
+                                     "clocks of a record, result or measurement end")
+                self.step(result_dropped=phase < PEAK_DONE)
+            elif phase > SAMPLE_PHASE - 8:
+                raise SystemExit(f"model: hard reset at phase {phase}, on the sample strobe")
+        else:
+            self.at(n, phase)
 
     def measure(self, case_id, gen_delay, dump):
         meas = self.meas

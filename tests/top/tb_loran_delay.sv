@@ -13,11 +13,12 @@ module tb_loran_delay #(
   localparam int TAG_PHASE = 72;  // tagged stream: strobe phase + TRIG_LATENCY
   localparam int REG_PHASE = 500;  // register traffic well clear of strobe and sweep
   localparam int LATENCY_TARGET = 16;
-  localparam int WAVE_MAX = 1 << 17;
+  localparam int WAVE_MAX = 1 << 18;
   localparam int FAIL_PRINT_MAX = 60;
   localparam int POLL_CLOCKS = 200;
   localparam logic [31:0] STICKY_BITS = 32'h0007_0000;
   localparam logic [31:0] STATE_BITS = 32'h0000_0003;
+  localparam logic [31:0] CTRL_MODE_BITS = 32'h0000_0310;
   localparam int CLOCK_NS = 20;
 
   // ---- clock, reset, DUT, converters ----------------------------------------------------
@@ -40,6 +41,8 @@ module tb_loran_delay #(
   wire         m_adc1_start;
   wire         m_adc0_sdata;
   wire         m_adc1_sdata;
+  wire         adc0_model_sdata;
+  wire         adc1_model_sdata;
   wire         irq;
   wire         trig_out;
 
@@ -72,7 +75,7 @@ module tb_loran_delay #(
   ) u_adc0 (
       .sclk (m_adc_sclk),
       .start(m_adc0_start),
-      .sdata(m_adc0_sdata)
+      .sdata(adc0_model_sdata)
   );
 
   adc_serial_model #(
@@ -80,8 +83,19 @@ module tb_loran_delay #(
   ) u_adc1 (
       .sclk (m_adc_sclk),
       .start(m_adc1_start),
-      .sdata(m_adc1_sdata)
+      .sdata(adc1_model_sdata)
   );
+
+  // Pin faults of the plan: sdata held at a level for whole frames, or the converter's
+  // access time stretched, from phase 0 of a frame to phase 0 of the next.
+  localparam int TDO_NS = 15;
+  bit [1:0] pin_stuck = 2'b00;
+  bit [1:0] pin_level = 2'b00;
+  int       stuck_frames      [2][int];
+  int       late_frames       [2][int];
+
+  assign m_adc0_sdata = pin_stuck[0] ? pin_level[0] : adc0_model_sdata;
+  assign m_adc1_sdata = pin_stuck[1] ? pin_level[1] : adc1_model_sdata;
 
   // ---- failure reporting ------------------------------------------------------------------
   longint abs_cycle = 0;
@@ -115,6 +129,46 @@ module tb_loran_delay #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_stuck <= 2'b00;
+    end else if (seg_edges % SAMPLE_DIV == 0) begin
+      int frame;
+      frame = seg_edges / SAMPLE_DIV;
+      for (int channel = 0; channel < 2; channel++) begin
+        pin_stuck[channel] <= stuck_frames[channel].exists(frame);
+        pin_level[channel] <= stuck_frames[channel].exists(
+            frame
+        ) && stuck_frames[channel][frame] != 0;
+      end
+      u_adc0.tdo_ns = late_frames[0].exists(frame) ? late_frames[0][frame] : TDO_NS;
+      u_adc1.tdo_ns = late_frames[1].exists(frame) ? late_frames[1][frame] : TDO_NS;
+    end
+  end
+
+  // ---- event counts over the run, compared with the model's tally ---------------------------
+  int trig_total = 0;
+  int done_total = 0;
+  int result_total = 0;
+  int err_total[2] = '{0, 0};
+  int refused_total = 0;
+  int soft_reset_total = 0;
+  int abort_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.meas_done) done_total++;
+      if (dut.u_peak.done) result_total++;
+      if (dut.soft_reset) soft_reset_total++;
+      if (dut.meas_abort) abort_total++;
+      if (dut.u_trig.m_valid) begin
+        if (dut.tag_err[0]) err_total[0]++;
+        if (dut.tag_err[1]) err_total[1]++;
+      end
+      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr) refused_total++;
+    end
+  end
+
   // ---- output timing: sclk, start lines, trig_out, values during reset ----------------------
   int     trig_seen_count = 0;
   int     trig_seen_sample = -1;
@@ -142,6 +196,7 @@ module tb_loran_delay #(
                "start lines %b%b after an edge of phase %0d", m_adc1_start, m_adc0_start, phase));
         if (trig_out === 1'b1) begin
           trig_seen_count++;
+          trig_total++;
           trig_seen_sample = prev_edge / SAMPLE_DIV;
           if (phase != TAG_PHASE) fail($sformatf("trig_out after an edge of phase %0d", phase));
         end else if (trig_out !== 1'b0) fail("trig_out unknown");
@@ -359,6 +414,7 @@ module tb_loran_delay #(
   endtask
 
   int hard_resets = 0;
+  bit tally_checked = 1'b0;
 
   task automatic hard_reset(input int low_clocks, input int offset, input int length);
     hard_resets++;
@@ -367,6 +423,10 @@ module tb_loran_delay #(
     // The next edge is edge 0: the converters' frame count starts with its start pulse.
     rst_n = 1'b1;
     load_segment(offset, length);
+    for (int channel = 0; channel < 2; channel++) begin
+      stuck_frames[channel].delete();
+      late_frames[channel].delete();
+    end
   endtask
 
   // ---- plan reader ------------------------------------------------------------------------------
@@ -755,6 +815,10 @@ module tb_loran_delay #(
           e = next_hex();
           f = next_hex();
           apb_transfer(a[0], b[11:0], c, d[3:0], rdata, err);
+          // The mode fields a CTRL write leaves are kept for the command writes that follow.
+          if (a[0] && b[11:0] == `LD_REG_CTRL && !err)
+            for (int lane = 0; lane < 4; lane++)
+            if (d[lane]) ctrl_mode[8*lane+:8] = c[8*lane+:8] & CTRL_MODE_BITS[8*lane+:8];
           if (err !== e[0])
             fail($sformatf(
                  "%s %03h data %08h strobes %h: PSLVERR %b, expected %b",
@@ -767,6 +831,81 @@ module tb_loran_delay #(
                  ));
           else if (!a[0] && rdata !== f)
             fail($sformatf("read %03h: %08h, expected %08h", b[11:0], rdata, f));
+        end
+        "stuck", "late": begin
+          channel = next_hex();
+          n = next_hex();
+          a = next_hex();
+          b = next_hex();
+          for (int frame = n; frame < n + int'(a); frame++) begin
+            if (op == "stuck") stuck_frames[channel][frame] = int'(b);
+            else late_frames[channel][frame] = int'(b);
+          end
+        end
+        "b2b": begin
+          // A command write at an edge and any access back to back with it.
+          n = next_hex();
+          phase = next_hex();
+          a = next_hex();
+          b = next_hex();
+          c = next_hex();
+          d = next_hex();
+          e = next_hex();
+          f = next_hex();
+          g = next_hex();
+          wait_edge(n, phase);
+          if (a[`LD_CTRL_ARM]) begin
+            trig_seen_count = 0;
+            trig_seen_sample = -1;
+            sweep_count = 0;
+          end
+          apb_transfer(1'b1, `LD_REG_CTRL, ctrl_mode | a, 4'hF, rdata, err, 1'b1);
+          if (err) fail("command write refused");
+          apb_transfer(b[0], c[11:0], d, e[3:0], rdata, err);
+          if (err !== f[0])
+            fail($sformatf(
+                 "%s %03h back to back with command %h: PSLVERR %b, expected %b",
+                 b[0] ? "write" : "read",
+                 c[11:0],
+                 a,
+                 err,
+                 f[0]
+                 ));
+          else if (!b[0] && rdata !== g)
+            fail($sformatf(
+                 "read %03h back to back with command %h: %08h, expected %08h", c[11:0], a, rdata, g
+                 ));
+          a = next_hex();
+          b = next_hex();
+          reg_check(`LD_REG_SAMPLE_COUNT, a, "SAMPLE_COUNT after the command");
+          reg_check(`LD_REG_STATUS, b, "STATUS after the command", ~STATE_BITS);
+        end
+        "irqpin": begin
+          a = next_hex();
+          if (irq !== a[0]) fail($sformatf("irq %b, expected %b", irq, a[0]));
+        end
+        "tally": begin
+          a = next_hex();
+          b = next_hex();
+          c = next_hex();
+          d = next_hex();
+          e = next_hex();
+          if (trig_total != int'(a) || done_total != int'(b) || result_total != int'(c) ||
+              err_total[0] != int'(d) || err_total[1] != int'(e))
+            fail($sformatf(
+                 "triggers %0d, measurements ended %0d, results %0d, bad frames %0d/%0d; expected %0d %0d %0d %0d/%0d",
+                 trig_total,
+                 done_total,
+                 result_total,
+                 err_total[0],
+                 err_total[1],
+                 a,
+                 b,
+                 c,
+                 d,
+                 e
+                 ));
+          tally_checked = 1'b1;
         end
         "measure": measure_case();
         "end": finished = 1'b1;
@@ -821,6 +960,15 @@ module tb_loran_delay #(
       if (period_count == 0) fail("no start period measured");
     end
     if (starts_after_reset != hard_resets) fail("a hard reset release without its first start");
+    if (test_name.substr(0, 9) == "top_random") begin
+      $display(
+          "MEASURE %s %0d triggers, %0d measurements ended, %0d results, %0d aborts, %0d soft resets, %0d hard resets",
+          test_name, trig_total, done_total, result_total, abort_total, soft_reset_total,
+          hard_resets - 1);
+      $display("MEASURE %s %0d refused accesses (PSLVERR), %0d/%0d bad ADC frames on ch0/ch1",
+               test_name, refused_total, err_total[0], err_total[1]);
+      if (!tally_checked) fail("no tally in the expected-value file");
+    end
     if (fail_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d failures", test_name, fail_count);
     $finish;

@@ -165,9 +165,9 @@ module tb_apb_regs;
   endtask
 
   // ---------------------------------------------------------------------------------------
-  // Stand-in for meas_ctrl, peak, trig and capbuf as apb_regs sees them: commands move the
-  // state, soft reset reaches the datapath one clock after its command and clears the
-  // results, the record and the baselines.
+  // Stand-in for meas_ctrl, peak, trig, capbuf and corr as apb_regs sees them: commands move
+  // the state, soft reset reaches the datapath one clock after its command and clears the
+  // results, the record, the baselines and the history priming.
   assign armed = (state != ST_IDLE);
 
   always @(posedge clk) begin
@@ -187,6 +187,7 @@ module tb_apb_regs;
         pk_oor <= 1'b0;
         base0 <= 16'd0;
         base1 <= 16'd0;
+        primed <= 1'b0;
       end else if (cmd_abort && state != ST_IDLE) begin
         state <= ST_IDLE;
         result_valid <= 1'b0;
@@ -302,17 +303,53 @@ module tb_apb_regs;
     return {{6{value[25]}}, value};
   endfunction
 
+  // The measurement inputs as an access sees them: the values held at the clock of its setup
+  // phase, taken when the setup phase starts. From the clock after an accepted ARM write
+  // completes, STATUS and the readback rules see ARMED with no result and no record; from the
+  // clock after a SOFT_RESET write completes, IDLE with no result, no record and no priming.
+  // TRIGGERED and FIRST_CH follow the command in the model registers themselves.
+  logic [ 1:0] v_state = ST_IDLE;
+  logic        v_armed = 1'b0;
+  logic        v_result_valid = 1'b0;
+  logic        v_rec_valid = 1'b0;
+  logic        v_primed = 1'b0;
+  logic [31:0] v_trig_time = 32'd0;
+  // TRIG_TIME before a SOFT_RESET write: the register clears when the measurement control
+  // acts, two clocks later, so a read back to back with the write still returns it.
+  logic [31:0] m_trig_time_held = 32'd0;
+
+  function automatic void take_view(input logic [3:0] command);
+    v_trig_time = (command == CMD_SOFT_RESET) ? m_trig_time_held : m_trig_time;
+    v_state = state;
+    v_armed = armed;
+    v_result_valid = result_valid;
+    v_rec_valid = rec_valid;
+    v_primed = primed;
+    if (command == CMD_ARM) begin
+      v_state = ST_ARMED;
+      v_armed = 1'b1;
+      v_result_valid = 1'b0;
+      v_rec_valid = 1'b0;
+    end else if (command == CMD_SOFT_RESET) begin
+      v_state = ST_IDLE;
+      v_armed = 1'b0;
+      v_result_valid = 1'b0;
+      v_rec_valid = 1'b0;
+      v_primed = 1'b0;
+    end
+  endfunction
+
   function automatic logic [31:0] model_status();
     logic [31:0] value;
     value = 32'd0;
-    value[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] = state;
-    value[`LD_STATUS_ARMED] = armed;
+    value[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] = v_state;
+    value[`LD_STATUS_ARMED] = v_armed;
     value[`LD_STATUS_TRIGGERED] = m_triggered;
     value[`LD_STATUS_FIRST_CH_MSB:`LD_STATUS_FIRST_CH_LSB] = m_first_ch;
-    value[`LD_STATUS_RESULT_VALID] = result_valid;
-    value[`LD_STATUS_OUT_OF_RANGE] = result_valid & pk_oor;
-    value[`LD_STATUS_RECORD_READY] = rec_valid & !armed;
-    value[`LD_STATUS_PRIMED] = primed;
+    value[`LD_STATUS_RESULT_VALID] = v_result_valid;
+    value[`LD_STATUS_OUT_OF_RANGE] = v_result_valid & pk_oor;
+    value[`LD_STATUS_RECORD_READY] = v_rec_valid & !v_armed;
+    value[`LD_STATUS_PRIMED] = v_primed;
     value[`LD_STATUS_ADC0_ERR] = m_adc0_err;
     value[`LD_STATUS_ADC1_ERR] = m_adc1_err;
     value[`LD_STATUS_RESULT_OVERRUN] = m_overrun;
@@ -336,7 +373,7 @@ module tb_apb_regs;
       `LD_REG_PEAK_VALUE: return sext26(pk_value);
       `LD_REG_PEAK_PREV: return sext26(pk_prev);
       `LD_REG_PEAK_NEXT: return sext26(pk_next);
-      `LD_REG_TRIG_TIME: return m_trig_time;
+      `LD_REG_TRIG_TIME: return v_trig_time;
       `LD_REG_SAMPLE_COUNT: return m_sample_count;
       `LD_REG_LIVE: begin
         known = m_live_known;
@@ -397,8 +434,8 @@ module tb_apb_regs;
   endfunction
 
   function automatic fetch_t read_fetch(input logic [11:0] addr);
-    if (addr == `LD_REG_BUF_DATA && !armed && rec_valid) return FETCH_BUF;
-    if (addr == `LD_REG_CORR_DATA && !armed && result_valid) return FETCH_CORR;
+    if (addr == `LD_REG_BUF_DATA && !v_armed && v_rec_valid) return FETCH_BUF;
+    if (addr == `LD_REG_CORR_DATA && !v_armed && v_result_valid) return FETCH_CORR;
     return FETCH_NONE;
   endfunction
 
@@ -443,10 +480,12 @@ module tb_apb_regs;
             (command == CMD_ABORT && !was_armed) || (command == CMD_SW_TRIG && !was_armed);
         if (command == CMD_ARM && !was_armed) m_triggered = 1'b0;
         if (command == CMD_SOFT_RESET) begin
-          m_triggered  = 1'b0;
-          m_first_ch   = 2'b00;
-          m_trig_time  = 32'd0;
-          m_live_known = 1'b0;
+          m_triggered      = 1'b0;
+          m_first_ch       = 2'b00;
+          m_trig_time_held = m_trig_time;
+          m_trig_time      = 32'd0;
+          m_live_known     = 1'b0;
+          m_result_unread  = 1'b0;
         end
       end
       `LD_REG_STATUS: begin
@@ -469,12 +508,17 @@ module tb_apb_regs;
   // ---------------------------------------------------------------------------------------
   // APB4 master. Every transfer starts 1 ns after a rising edge with its setup phase and
   // returns 1 ns after the rising edge that completed it, so transfers can run back to back.
-  fetch_t fetch_open = FETCH_NONE;
-  bit     fetch_seen = 1'b0;
-  int     wait_min = 99;
-  int     wait_max = 0;
-  int     fetch_count = 0;
-  int     refused_count = 0;
+  fetch_t        fetch_open = FETCH_NONE;
+  bit            fetch_seen = 1'b0;
+  int            wait_min = 99;
+  int            wait_max = 0;
+  int            fetch_count = 0;
+  int            refused_count = 0;
+  // The command of the last access (ARM only when accepted, SOFT_RESET) and the time it
+  // returned: an access starting at that time is back to back with it.
+  logic    [3:0] last_command = 4'b0000;
+  realtime       last_done_time = -1.0;
+  bit            last_b2b = 1'b0;
 
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
@@ -484,6 +528,8 @@ module tb_apb_regs;
     logic   [31:0] want_rdata;
     bit            known;
     bit            was_armed;
+    logic   [31:0] setup_rdata;
+    bit            setup_known;
     s_apb_psel = 1'b1;
     s_apb_penable = 1'b0;
     s_apb_pwrite = write;
@@ -491,9 +537,12 @@ module tb_apb_regs;
     s_apb_pwdata = wdata;
     s_apb_pstrb = strb;
     s_apb_pprot = 3'($urandom);
+    last_b2b = ($realtime == last_done_time);
+    take_view(last_b2b ? last_command : 4'b0000);
+    setup_rdata = model_value(addr, setup_known);
     // A fetch may start in the setup phase; only an allowed BUF_DATA or CORR_DATA read may.
-    fetch_open = write ? FETCH_NONE : read_fetch(addr);
-    fetch_seen = 1'b0;
+    fetch_open  = write ? FETCH_NONE : read_fetch(addr);
+    fetch_seen  = 1'b0;
     tick(1);
     s_apb_penable = 1'b1;
     @(negedge clk);
@@ -511,7 +560,10 @@ module tb_apb_regs;
       known       = 1'b1;
       if (want_fetch == FETCH_BUF) want_rdata = {16'd0, buf_mem[m_buf_index]};
       else if (want_fetch == FETCH_CORR) want_rdata = sext26(corr_mem[m_corr_index]);
-      else if (!want_slverr) want_rdata = model_value(addr, known);
+      else if (!want_slverr) begin
+        want_rdata = setup_rdata;
+        known = setup_known;
+      end
     end
     if (irq !== |(m_irq_status & m_irq_enable))
       fail($sformatf("irq %b, model IRQ_STATUS %h IRQ_ENABLE %h", irq, m_irq_status, m_irq_enable));
@@ -557,8 +609,15 @@ module tb_apb_regs;
     if (slverr) refused_count++;
     @(posedge clk);
     #1;
-    fetch_open = FETCH_NONE;
+    fetch_open   = FETCH_NONE;
     // Model update for the completed access.
+    last_command = 4'b0000;
+    if (write && !want_slverr && addr == `LD_REG_CTRL) begin
+      last_command = ctrl_command(wdata, strb);
+      if (last_command == CMD_ARM && was_armed) last_command = 4'b0000;
+      if (last_command != CMD_ARM && last_command != CMD_SOFT_RESET) last_command = 4'b0000;
+    end
+    last_done_time = $realtime;
     if (write && !want_slverr) model_write(addr, wdata, strb, was_armed);
     if (!write && !want_slverr) begin
       if (addr == `LD_REG_RESULT_LAG) m_result_unread = 1'b0;
@@ -944,8 +1003,8 @@ module tb_apb_regs;
       logic [ 3:0] strb;
       data = $urandom;
       strb = 4'($urandom);
-      // ARM while armed is left out once the trigger has fired: whether it clears
-      // TRIGGERED is not defined.
+      // ARM while armed is left out once the trigger has fired; check_command_status
+      // checks that it keeps TRIGGERED.
       if (armed && m_triggered && ctrl_command(data, strb) == CMD_ARM) data[`LD_CTRL_ARM] = 1'b0;
       command(data, strb);
       if (state != ST_IDLE && $urandom_range(0, 2) == 0) set_state(2'($urandom_range(1, 3)));
@@ -1282,6 +1341,147 @@ module tb_apb_regs;
     check_all_registers();
   endtask
 
+  // STATUS and the readback rules back to back with a command write, against literal values
+  // written from the register map as well as the model.
+  task automatic expect_read(input string what, input logic [31:0] rdata, input bit slverr,
+                             input logic [31:0] want_rdata, input bit want_slverr);
+    if (!last_b2b) fail($sformatf("%s: bench: the read was not back to back", what));
+    if (slverr !== want_slverr || rdata !== want_rdata)
+      fail($sformatf(
+           "%s: PRDATA %h PSLVERR %b, expected %h %b", what, rdata, slverr, want_rdata, want_slverr
+           ));
+  endtask
+
+  // A CTRL write and a read whose setup phase is the clock after the write completes.
+  task automatic command_then_read(input logic [31:0] ctrl_data, input logic [11:0] addr,
+                                   output logic [31:0] rdata, output bit slverr);
+    logic [31:0] write_rdata;
+    bit write_slverr;
+    apb_request(1'b1, `LD_REG_CTRL, ctrl_data, 4'hF, write_rdata, write_slverr);
+    apb_request(1'b0, addr, 32'($urandom), 4'($urandom), rdata, slverr);
+  endtask
+
+  // A measurement run to its end from IDLE: the trigger sample with its first-channel mask
+  // and error bits, a result at lag `lag` and a complete record, back in IDLE with the
+  // result read.
+  task automatic held_measurement(input logic [1:0] first, input logic [1:0] err,
+                                  input logic [8:0] lag);
+    command(32'h0000_0301);
+    set_state(ST_WAIT_TRIG);
+    sample (8'h5A, 8'hA5, err, 1'b1, first);
+    set_state(ST_ACQUIRE);
+    result(lag, 26'h012_3456, 26'h011_0000, 26'h010_0000, lag == 9'h092 || lag == 9'h16E);
+    record_done();
+    set_state(ST_IDLE);
+    apb_check_read(`LD_REG_RESULT_LAG);
+  endtask
+
+  task automatic check_command_status();
+    logic [31:0] rdata;
+    logic [31:0] status_before;
+    logic [31:0] trig_time;
+    bit slverr;
+    if (armed) command(32'h0000_0302);
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    apb_write(`LD_REG_HOLDOFF, 32'd0);
+    apb_write(`LD_REG_BUF_INDEX, 32'd17);
+    apb_write(`LD_REG_CORR_INDEX, 32'd33);
+    primed = 1'b1;
+    tick(2);
+    // Accepted ARM in IDLE with a held result at +146, TRIGGERED with FIRST_CH 10, a record,
+    // PRIMED and ADC0_ERR: ARMED, FIRST_CH, PRIMED and the sticky bit.
+    held_measurement(2'b10, 2'b01, 9'h092);
+    apb_check_read(`LD_REG_STATUS);
+    command_then_read(32'h0000_0301, `LD_REG_STATUS, rdata, slverr);
+    expect_read("STATUS back to back with ARM from IDLE", rdata, slverr, 32'h0001_0225, 1'b0);
+    apb_read(`LD_REG_STATUS, rdata);
+    expect_read("STATUS two clocks after ARM", rdata, 1'b0, 32'h0001_0225, 1'b0);
+    command(32'h0000_0302);
+    // The same without PRIMED or sticky bits, FIRST_CH 11 and a result inside the range.
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    primed = 1'b0;
+    tick(2);
+    held_measurement(2'b11, 2'b00, 9'h005);
+    command_then_read(32'h0000_0301, `LD_REG_STATUS, rdata, slverr);
+    expect_read("STATUS back to back with ARM, not primed", rdata, slverr, 32'h0000_0035, 1'b0);
+    command(32'h0000_0302);
+    primed = 1'b1;
+    tick(2);
+    // Readback refused from the clock after the ARM write, index unchanged.
+    held_measurement(2'b01, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0301, `LD_REG_BUF_DATA, rdata, slverr);
+    expect_read("BUF_DATA back to back with ARM", rdata, slverr, 32'd0, 1'b1);
+    command(32'h0000_0302);
+    held_measurement(2'b01, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0301, `LD_REG_CORR_DATA, rdata, slverr);
+    expect_read("CORR_DATA back to back with ARM", rdata, slverr, 32'd0, 1'b1);
+    command(32'h0000_0302);
+    apb_check_read(`LD_REG_BUF_INDEX);
+    apb_check_read(`LD_REG_CORR_INDEX);
+    // ARM while armed is ignored: STATUS back to back with it is the STATUS before it, in
+    // ARMED, in WAIT_TRIG and in ACQUIRE with TRIGGERED, a held result and a record.
+    command(32'h0000_0301);
+    for (int s = 1; s <= 3; s++) begin
+      set_state(2'(s));
+      if (s == 3) begin
+        sample (8'h11, 8'h22, 2'b00, 1'b1, 2'b01);
+        result(9'h16E, 26'h000_0100, 26'h000_0080, 26'h000_0000, 1'b1);
+        apb_check_read(`LD_REG_RESULT_LAG);
+        record_done();
+      end
+      apb_read(`LD_REG_STATUS, status_before);
+      command_then_read(32'h0000_0301, `LD_REG_STATUS, rdata, slverr);
+      expect_read($sformatf("STATUS back to back with ARM in state %0d", s), rdata, slverr,
+                  status_before, 1'b0);
+      if (rdata[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] !== 2'(s) ||
+          rdata[`LD_STATUS_ARMED] !== 1'b1 || rdata[`LD_STATUS_TRIGGERED] !== (s == 3))
+        fail($sformatf("STATUS %h in state %0d, ARM ignored", rdata, s));
+    end
+    apb_read(`LD_REG_STATUS, rdata);
+    if (rdata[`LD_STATUS_TRIGGERED] !== 1'b1 || rdata[`LD_STATUS_RESULT_VALID] !== 1'b1)
+      fail($sformatf("STATUS %h after an ARM ignored in ACQUIRE: TRIGGERED or result lost", rdata));
+    // SOFT_RESET in ACQUIRE with every measurement field set and every sticky bit: only the
+    // sticky bits, on the clock after the write and after.
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    result(9'h002, 26'h000_0200, 26'h000_0100, 26'h000_0100, 1'b0);
+    result(9'h003, 26'h000_0300, 26'h000_0100, 26'h000_0100, 1'b0);
+    sample (8'h33, 8'h44, 2'b11, 1'b0, 2'b00);
+    apb_check_read(`LD_REG_RESULT_LAG);
+    apb_check_read(`LD_REG_STATUS);
+    command_then_read(32'h0000_0304, `LD_REG_STATUS, rdata, slverr);
+    expect_read("STATUS back to back with SOFT_RESET in ACQUIRE", rdata, slverr, 32'h0007_0000,
+                1'b0);
+    apb_read(`LD_REG_STATUS, rdata);
+    expect_read("STATUS two clocks after SOFT_RESET", rdata, 1'b0, 32'h0007_0000, 1'b0);
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    // SOFT_RESET in IDLE with a held result and a record.
+    primed = 1'b1;
+    tick(2);
+    held_measurement(2'b10, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0304, `LD_REG_STATUS, rdata, slverr);
+    expect_read("STATUS back to back with SOFT_RESET in IDLE", rdata, slverr, 32'd0, 1'b0);
+    primed = 1'b1;
+    tick(2);
+    held_measurement(2'b10, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0304, `LD_REG_BUF_DATA, rdata, slverr);
+    expect_read("BUF_DATA back to back with SOFT_RESET", rdata, slverr, 32'd0, 1'b1);
+    held_measurement(2'b10, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0304, `LD_REG_CORR_DATA, rdata, slverr);
+    expect_read("CORR_DATA back to back with SOFT_RESET", rdata, slverr, 32'd0, 1'b1);
+    // The result registers and TRIG_TIME change when the soft reset reaches the datapath: a
+    // read back to back with the write returns the values held before it.
+    held_measurement(2'b10, 2'b00, 9'h1F0);
+    command_then_read(32'h0000_0304, `LD_REG_RESULT_LAG, rdata, slverr);
+    expect_read("RESULT_LAG back to back with SOFT_RESET", rdata, slverr, 32'hFFFF_FFF0, 1'b0);
+    held_measurement(2'b10, 2'b00, 9'h1F0);
+    apb_read(`LD_REG_TRIG_TIME, trig_time);
+    command_then_read(32'h0000_0304, `LD_REG_TRIG_TIME, rdata, slverr);
+    expect_read("TRIG_TIME back to back with SOFT_RESET", rdata, slverr, trig_time, 1'b0);
+    tick(4);
+    check_all_registers();
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+  endtask
+
   // Random accesses and events against the model.
   task automatic random_mix(input int count);
     logic [31:0] rdata;
@@ -1354,6 +1554,7 @@ module tb_apb_regs;
     check_overrun();
     check_readback();
     check_soft_reset();
+    check_command_status();
     random_mix(RANDOM_OPS);
     // Hard reset in operation: every register back to its reset value.
     hard_reset();
