@@ -619,8 +619,10 @@ Once the first byte of a DUMP is pushed, an error or an abort cuts it at a pair 
 pair *p* (0 <= *p* < REC_PAIRS):
 
 - pairs 0 .. *p* - 1 are sent as data;
-- if *p* is not a multiple of 32, the rest of its block, pairs *p* .. 32 x ceil(*p* / 32) - 1,
-  is sent as 0x00 0x00 (padding), so every block has its 64 bytes;
+- if block floor(*p* / 32) has begun (its MARK_DATA is pushed), the rest of it, pairs *p* ..
+  32 x floor(*p* / 32) + 31, is sent as 0x00 0x00 (padding), so every MARK_DATA is followed by
+  its 64 bytes; this includes an abort that lands right after a MARK_DATA (*p* a multiple of
+  32), where the whole block is padding;
 - then END, CODE (non-zero), CRC_HI, CRC_LO. No further block is sent.
 
 A host reads a block after every MARK_DATA and the trailer after END, so a cut packet
@@ -628,7 +630,8 @@ parses without its length. LEN still reads 4178; the packet is shorter.
 
 For a fetch error (PSLVERR or timeout on the DATA read of pair *p*), the cut is at that *p*.
 A block's MARK_DATA is pushed only once its first pair has been fetched, so an error on the
-first pair of a block (*p* a multiple of 32) gives no padding block. For an abort, *p* is the
+first pair of a block (*p* a multiple of 32) finds the block not begun and gives no padding
+block. For an abort, *p* is the
 next pair the packer has not yet pushed when it sees the abort (section 6.6); it is
 timing-dependent, the format rules above hold. A dump is cut once: when an abort is pending
 at the boundary where a fetch error would cut, the cut is the abort's (CODE 0x03); once the
