@@ -29,3 +29,12 @@ export PLACE_DENSITY     = 0.60
 export PDN_TCL           = $(PROJECT_DIR)/flow/pdn.tcl
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
+
+# Hold at the SRAM inputs (doc/spec.rst, section 14): global-route estimates put the register
+# clock tree about 0.34 ns later than extraction finds it after detailed routing, so the skew
+# that covers the macros' hold requirement shrinks by up to 0.32 ns after routing. A 0.4 ns
+# hold margin at global-route repair covers that gap. The clock-tree stage repairs nothing:
+# its placement-based estimate is coarser still, and a margin there spent the whole repair
+# buffer budget.
+export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN      = 0.4
