@@ -397,8 +397,10 @@ FIFO keeps the older sets) and sets STATUS.OVERRUN and IRQ_STATUS.OVERRUN; the s
 never affected. Software reads a set through FIFO_DATA0 (``{ch1, ch0}``) and, with two
 lines, FIFO_DATA1 (``{ch3, ch2}``); the read of the last word of a set pops it: FIFO_DATA0
 with one line, FIFO_DATA1 with two. A read of either while the FIFO is empty is refused.
-FIFO_CTRL.FLUSH empties the FIFO on the clock after the write; a set pushed on the clock
-of the flush is discarded with the rest, without OVERRUN.
+FIFO_CTRL.FLUSH empties the FIFO at the edge where its write completes (edge W): a set
+pushed at edge W is discarded with the rest, without OVERRUN, and a set pushed at edge
+W + 1 or later is kept; a FIFO_STATUS read whose setup phase follows the write back to back
+reads the level after edge W.
 
 IRQ_STATUS causes (sticky, write 1 to clear; a cause on the same clock wins over the clear):
 

@@ -56,6 +56,7 @@ module pdm_rx_post #(
   // channels, so that a 2-bit channel index is always in range
   wire        [4*DW-1:0] dc_pad;
   wire        [4*12-1:0] mute_pad;
+  wire        [ NCH-1:0] reload_pad;
   wire        [4*16-1:0] lane_pad;
   wire        [     3:0] lane_clip_pad;
   wire signed [  DW-1:0] dc_a = dc_pad[a_ch_reg*DW+:DW];
@@ -129,6 +130,8 @@ module pdm_rx_post #(
         reg  [  15:0] lane_reg;
         reg           lane_clip_reg;
         reg  [  11:0] mute_reg;
+        reg  [  11:0] settle_reg;
+        reg           reload_reg;
         wire          this_b = b_valid_reg & (b_ch_reg == ch);
 
         always @(posedge clk) begin
@@ -137,6 +140,8 @@ module pdm_rx_post #(
             lane_reg      <= 16'd0;
             lane_clip_reg <= 1'b0;
             mute_reg      <= rst_n ? cfg_settle : `PD_SETTLE_RESET;
+            settle_reg    <= rst_n ? cfg_settle : `PD_SETTLE_RESET;
+            reload_reg    <= 1'b0;
           end else begin
             // a channel inactive in a window starts afresh: high-pass state to zero
             if (frame & ~act_pad[ch]) begin
@@ -144,8 +149,17 @@ module pdm_rx_post #(
             end else if (this_b) begin
               dc_reg <= b_act ? dc_next : {DW{1'b0}};
             end
+            // SETTLE as it stands in the clock before the boundary where the channel starts;
+            // the count reloads at the frame edge of an inactive window, once the sets of the
+            // windows before it have passed, so a channel leaving keeps its last set.
             if (~act_cur[ch]) begin
-              mute_reg <= cfg_settle;
+              settle_reg <= cfg_settle;
+              reload_reg <= 1'b1;
+            end else if (frame & ~act_pad[ch]) begin
+              reload_reg <= 1'b0;
+            end
+            if (frame & ~act_pad[ch]) begin
+              mute_reg <= settle_reg;
             end else if (this_b & b_act & b_muted) begin
               mute_reg <= mute_reg - 12'd1;
             end
@@ -158,6 +172,7 @@ module pdm_rx_post #(
 
         assign dc_pad[ch*DW+:DW]   = dc_reg;
         assign mute_pad[ch*12+:12] = mute_reg;
+        assign reload_pad[ch]      = reload_reg;
         assign lane_pad[ch*16+:16] = lane_reg;
         assign lane_clip_pad[ch]   = lane_clip_reg;
       end else begin : g_absent
@@ -185,7 +200,8 @@ module pdm_rx_post #(
 
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_muted
-      assign muted[ch] = ~act_cur[ch] | (mute_pad[ch*12+:12] != 12'd0);
+      // muted until the count has reloaded for a channel that has just started
+      assign muted[ch] = ~act_cur[ch] | reload_pad[ch] | (mute_pad[ch*12+:12] != 12'd0);
     end
   endgenerate
 
