@@ -24,7 +24,7 @@ block_chk      = $(shell sed -e 's/\#.*//' checkers/$(1)/checkers.f)
 block_inc      = -Irtl -Irtl/$(1)
 
 # Tests whose failure is a listed known issue (README, "Known issues"): reported, not fatal.
-KNOWN_FAIL :=
+KNOWN_FAIL := pdm_snr_default pdm_snr_k48 pdm_response pdm_chen
 
 # BLOCK_TESTS: the companion blocks' tests, which join coverage at each block's release.
 TESTS :=

@@ -1,0 +1,440 @@
+// pdm_rx bench cases, included in tb_pdm_rx. Each drives the block through APB and the
+// microphone models; the reference model checks every clock; each case also requires the
+// events it exists for, so that it cannot pass without exercising them.
+
+localparam int F_TONE_A = SRC_FILE + 0;
+localparam int F_TONE_B = SRC_FILE + 1;
+localparam int F_SWEEP = SRC_FILE + 2;
+localparam int F_SILENCE = SRC_FILE + 3;
+localparam int F_OVERLOAD = SRC_FILE + 4;
+localparam int F_DC_POS = SRC_FILE + 5;
+localparam int F_DC_NEG = SRC_FILE + 6;
+
+bit [31:0] ch_en_all = {24'd0, (NCH == 4) ? 4'hF : 4'h3, 4'd0};
+
+task automatic start_run(input bit [3:0] ch_en);
+  apb_write(A_CTRL, {24'd0, ch_en, 4'h1});
+endtask
+
+task automatic set_sources(input int src_a, input int src_b);
+  for (int ch = 0; ch < NCH; ch++) mic_src[ch] = (ch % 2 == 0) ? src_a : src_b;
+endtask
+
+// Default or 48 kHz-class setting, tones on every channel, FIFO drained on its interrupt
+task automatic case_stream(input bit k48, input bit bypass, input longint sets);
+  set_sources(F_TONE_A, F_TONE_B);
+  apb_write(A_SETTLE, 32'd40);
+  if (k48) begin
+    apb_write(A_DECIM, 32'h0000_0120);
+    apb_write(A_FILTER, bypass ? 32'h0000_001A : 32'h0000_000A);
+  end else if (bypass) apb_write(A_FILTER, 32'h0000_041A);
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  start_run(ch_en_all[7:4]);
+  run_sets_irq(sets);
+  require(model.n_unmuted_lanes > (sets - 60) * NCH, "unmuted lanes");
+  require(fifo_word_checks >= sets - 60, "FIFO reads");
+endtask
+
+// Random PDM bits at R = 8 (no scaling) and GAIN 7 with the high-pass bypassed: every lane
+// is y_f itself, so every coefficient of both tables is seen bit for bit.
+task automatic case_response();
+  set_sources(SRC_RANDOM, SRC_RANDOM);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_PDM_CLK, pdm_clk_word(32, 16, 0));
+  set_mic_delays(32, 1'b0);
+  apb_write(A_DECIM, 32'd8);
+  apb_write(A_FILTER, 32'h0000_071A);
+  start_run(ch_en_all[7:4]);
+  wait_sets(200);
+  drain_fifo();
+  apb_write(A_DECIM, 32'h0000_0108);
+  wait_sets(200);
+  drain_fifo();
+  require(model.n_restarts == 2, "two settings");
+  require(nonzero_lane_checks > 300 * NCH, "non-zero lanes");
+endtask
+
+// Reset values, every field, PSTRB merging and every PSLVERR rule of section 8.1
+task automatic case_regs();
+  bit [31:0] value;
+  expect_reg(A_ID, 32'h5044_0100, "ID");
+  expect_reg(A_CTRL, (NCH == 4) ? 32'h0000_00F0 : 32'h0000_0030, "CTRL reset");
+  expect_reg(A_PDM_CLK, 32'h0000_0810, "PDM_CLK reset");
+  expect_reg(A_DECIM, 32'h0000_0047, "DECIM reset");
+  expect_reg(A_FILTER, 32'h0000_040A, "FILTER reset");
+  expect_reg(A_SETTLE, 32'h0000_0100, "SETTLE reset");
+  expect_reg(A_STATUS, 32'h000F_0000, "STATUS reset");
+  expect_reg(A_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset");
+  expect_reg(A_IRQ_STATUS, 32'h0, "IRQ_STATUS reset");
+  expect_reg(A_FIFO_CTRL, 32'h0000_0008, "FIFO_CTRL reset");
+  expect_reg(A_FIFO_STATUS, 32'h0000_0100, "FIFO_STATUS reset");
+  expect_reg(A_CONFIG, {16'd0, 8'(FIFO_DEPTH), 4'd0, 4'(NCH)}, "CONFIG");
+  // unmapped, unaligned, read-only
+  for (int addr = 12'h038; addr < 12'h100; addr += 4) apb_read(12'(addr), value, 1);
+  apb_read(12'hFFC, value, 1);
+  apb_write(12'h800, 32'hFFFF_FFFF, 4'hF, 1);
+  for (int off = 1; off < 4; off++) begin
+    apb_read(12'(A_CTRL + off), value, 1);
+    apb_write(12'(A_FILTER + off), 32'h0000_0F0F, 4'hF, 1);
+  end
+  apb_read(A_FIFO_DATA1, value, 1);
+  apb_read(A_FIFO_DATA0, value, 1);
+  apb_write(A_ID, 32'h0, 4'hF, 1);
+  apb_write(A_FIFO_STATUS, 32'h0, 4'hF, 1);
+  apb_write(A_FIFO_DATA0, 32'h0, 4'hF, 1);
+  apb_write(A_FIFO_DATA1, 32'h0, 4'hF, 1);
+  apb_write(A_CONFIG, 32'h0, 4'hF, 1);
+  expect_reg(A_FILTER, 32'h0000_040A, "FILTER after refused writes");
+  // PDM_CLK rules
+  apb_write(A_PDM_CLK, pdm_clk_word(17, 0, 0), 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(6, 0, 0), 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(0, 0, 0), 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 16, 0), 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 0, 16), 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 15, 15), 4'hF, 0);
+  apb_write(A_PDM_CLK, pdm_clk_word(254, 253, 200), 4'hF, 0);
+  apb_write(A_PDM_CLK, pdm_clk_word(8, 7, 0), 4'hF, 0);
+  expect_reg(A_PDM_CLK, pdm_clk_word(8, 7, 0), "PDM_CLK");
+  // DIV x R below 256, either order: 8 x 31 refused, 8 x 32 accepted
+  apb_write(A_DECIM, 32'd31, 4'hF, 1);
+  apb_write(A_DECIM, 32'd32, 4'hF, 0);
+  apb_write(A_PDM_CLK, pdm_clk_word(6, 0, 0), 4'hF, 1);
+  apb_write(A_DECIM, 32'd8, 4'hF, 1);
+  apb_write(A_PDM_CLK, pdm_clk_word(32, 31, 31), 4'hF, 0);
+  apb_write(A_DECIM, 32'd8, 4'hF, 0);
+  apb_write(A_PDM_CLK, pdm_clk_word(30, 0, 0), 4'hF, 1);
+  apb_write(A_DECIM, 32'd7, 4'hF, 1);
+  apb_write(A_DECIM, 32'd129, 4'hF, 1);
+  apb_write(A_DECIM, 32'd255, 4'hF, 1);
+  apb_write(A_DECIM, 32'h0000_0180, 4'hF, 0);
+  expect_reg(A_DECIM, 32'h0000_0180, "DECIM R 128 D 2");
+  // PSTRB: lane 1 alone changes CAPT_A; checks apply to the merged value
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 8, 0), 4'hF, 0);
+  apb_write(A_PDM_CLK, 32'hFFFF_05FF, 4'h2, 0);
+  expect_reg(A_PDM_CLK, pdm_clk_word(16, 5, 0), "PDM_CLK after lane-1 write");
+  apb_write(A_PDM_CLK, 32'h0000_1200, 4'h2, 1);  // CAPT_A 18 >= DIV 16 after the merge
+  apb_write(A_PDM_CLK, 32'h0000_0009, 4'h1, 1);  // DIV 9 odd after the merge
+  apb_write(A_PDM_CLK, 32'h0000_0014, 4'h1, 0);  // DIV 20, CAPT_A 5 kept
+  expect_reg(A_PDM_CLK, pdm_clk_word(20, 5, 0), "PDM_CLK after lane-0 write");
+  apb_write(A_PDM_CLK, 32'h0000_0000, 4'h0, 0);  // no lane: nothing changes
+  expect_reg(A_PDM_CLK, pdm_clk_word(20, 5, 0), "PDM_CLK after a no-lane write");
+  // FILTER, SETTLE
+  apb_write(A_FILTER, 32'h0000_0003, 4'hF, 1);
+  apb_write(A_FILTER, 32'h0000_0004, 4'hF, 0);
+  apb_write(A_FILTER, 32'hFFFF_FFFF, 4'hF, 0);
+  expect_reg(A_FILTER, 32'h0000_0F1F, "FILTER all fields");
+  apb_write(A_FILTER, 32'h0000_0000, 4'h2, 0);  // GAIN 0 through lane 1, HPF_K kept
+  expect_reg(A_FILTER, 32'h0000_001F, "FILTER lane 1");
+  apb_write(A_SETTLE, 32'd39, 4'hF, 1);
+  apb_write(A_SETTLE, 32'd40, 4'hF, 0);
+  apb_write(A_SETTLE, 32'hFFFF_FFFF, 4'hF, 0);
+  expect_reg(A_SETTLE, 32'h0000_0FFF, "SETTLE 4095");
+  apb_write(A_SETTLE, 32'h0000_0000, 4'h2, 0);  // 0x0FFF -> 0x00FF, still >= 40
+  apb_write(A_SETTLE, 32'h0000_0000, 4'h3, 1);  // 0 after the merge
+  // IRQ_ENABLE, FIFO_CTRL
+  apb_write(A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'hF, 0);
+  expect_reg(A_IRQ_ENABLE, 32'h7, "IRQ_ENABLE");
+  apb_write(A_FIFO_CTRL, 32'h0, 4'hF, 1);
+  apb_write(A_FIFO_CTRL, FIFO_DEPTH + 1, 4'hF, 1);
+  apb_write(A_FIFO_CTRL, FIFO_DEPTH, 4'hF, 0);
+  apb_write(A_FIFO_CTRL, 32'h0000_0101, 4'hF, 0);
+  expect_reg(A_FIFO_CTRL, 32'h1, "FIFO_CTRL (FLUSH reads 0)");
+  // STATUS, IRQ_STATUS, CTRL are never refused
+  apb_write(A_STATUS, 32'hFFFF_FFFF, 4'hF, 0);
+  apb_write(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, 0);
+  apb_write(A_CTRL, 32'hFFFF_FFFE, 4'hF, 0);
+  expect_reg(A_CTRL, (NCH == 4) ? 32'h0000_00F0 : 32'h0000_0030, "CTRL absent channels");
+  apb_write(A_CTRL, 32'h0000_0010, 4'hF, 0);
+  expect_reg(A_CTRL, 32'h0000_0010, "CTRL CH_EN 1");
+  // running: PDM_CLK and DECIM still checked; accepted writes restart
+  apb_write(A_SETTLE, 32'd40, 4'hF, 0);
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 8, 0), 4'hF, 0);
+  apb_write(A_DECIM, 32'd71, 4'hF, 0);
+  start_run(ch_en_all[7:4]);
+  expect_reg(A_STATUS, 32'h010F_0000, "STATUS running, muted");
+  wait_sets(5);
+  apb_write(A_DECIM, 32'd71, 4'hF, 0);  // same value: still a restart
+  wait_sets(3);
+  apb_write(A_PDM_CLK, pdm_clk_word(16, 16, 0), 4'hF, 1);
+  apb_write(A_DECIM, 32'd15, 4'hF, 1);
+  wait_sets(3);
+  require(model.n_restarts == 2, "restart on a same-value DECIM write");
+  // FIFO_DATA read while empty after a flush
+  apb_write(A_FIFO_CTRL, 32'h0000_0108, 4'hF, 0);
+  apb_read(A_FIFO_STATUS, value);
+  apb_read(A_FIFO_DATA0, value, -1);
+  apb_write(A_CTRL, 32'h0, 4'hF, 0);
+  wait_clocks(40);
+  apb_read(A_STATUS, value);
+  if (value[24] !== 1'b0 || value[19:16] !== 4'hF) fail("STATUS stopped: RUNNING 0, MUTED all 1");
+  require(model.n_refused > 60, "refusals");
+endtask
+
+// Restarts and stops at random clocks, divisor, decimation and capture changes on the fly
+task automatic case_restart(input int count);
+  set_sources(F_TONE_A, F_SWEEP);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_FIFO_CTRL, 32'd4);
+  apb_write(A_IRQ_ENABLE, 32'h3);
+  start_run(ch_en_all[7:4]);
+  wait_sets(50);
+  for (int n = 0; n < count; n++) begin
+    int choice, div, r_decim;
+    choice = $urandom_range(5);
+    wait_clocks($urandom_range(3000));
+    if (irq === 1'b1) begin
+      drain_fifo();
+      apb_write(A_IRQ_STATUS, 32'h7);
+    end
+    case (choice)
+      0, 1: begin
+        do div = 2 * $urandom_range(4, 32); while (div * model.r_r < 256);
+        apb_write(A_PDM_CLK, pdm_clk_word(div, div / 2, 0));
+        set_mic_delays(div, 1'b0);
+      end
+      2: begin
+        do r_decim = $urandom_range(8, 128); while (model.div_r * r_decim < 256);
+        apb_write(A_DECIM, {23'd0, 1'($urandom), 8'(r_decim)});
+      end
+      3: begin
+        apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});
+        wait_clocks($urandom_range(50));
+        start_run(ch_en_all[7:4]);
+      end
+      4: begin
+        // two requests before the boundary: the second replaces the first
+        apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});
+        start_run(ch_en_all[7:4]);
+      end
+      default:
+      apb_write(A_FILTER, {20'd0, 4'($urandom), 3'd0, 1'($urandom), 4'($urandom_range(4, 15))});
+    endcase
+    if ($urandom_range(3) == 0) wait_sets(45);
+  end
+  wait_sets(45);
+  drain_fifo();
+  require(model.n_restarts > count / 3, "restarts");
+  require(model.n_stops > 0, "stops");
+  require(model.n_unmuted_lanes > 0, "unmuted lanes");
+  $display("MEASURE pdm_clk_min_high_clocks %0d", pdm_min_high);
+  $display("MEASURE pdm_clk_min_low_clocks %0d", pdm_min_low);
+endtask
+
+// Reset in operation, at random clocks, then operation resumes from the reset values
+task automatic case_reset(input int count);
+  for (int n = 0; n < count; n++) begin
+    set_sources(F_TONE_B, SRC_RANDOM);
+    apb_write(A_SETTLE, 32'd40);
+    apb_write(A_IRQ_ENABLE, 32'h7);
+    apb_write(A_FIFO_CTRL, 32'd2);
+    if (n % 2 == 1) apb_write(A_DECIM, 32'h0000_0120);
+    start_run(ch_en_all[7:4]);
+    wait_sets(42 + $urandom_range(10));
+    wait_clocks($urandom_range(2000));
+    do_reset(1 + $urandom_range(3));
+    expect_reg(A_STATUS, 32'h000F_0000, "STATUS after reset");
+    expect_reg(A_FIFO_STATUS, 32'h0000_0100, "FIFO_STATUS after reset");
+    expect_reg(A_CTRL, (NCH == 4) ? 32'h0000_00F0 : 32'h0000_0030, "CTRL after reset");
+    if (irq !== 1'b0 || m_valid !== 1'b0 || m_pdm_clk !== 1'b0 || m_ch !== '0)
+      fail("outputs not at their reset values");
+  end
+  require(model.n_unmuted_lanes > 0, "unmuted lanes");
+endtask
+
+// FIFO: level interrupt at THRESH, overrun and dropped sets, flush, empty reads
+task automatic case_fifo();
+  bit [31:0] value;
+  set_sources(F_TONE_A, F_DC_NEG);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_PDM_CLK, pdm_clk_word(8, 4, 0));
+  set_mic_delays(8, 1'b0);
+  apb_write(A_DECIM, 32'd32);
+  apb_write(A_FIFO_CTRL, 32'd5);
+  apb_write(A_IRQ_ENABLE, 32'h3);
+  start_run(ch_en_all[7:4]);
+  wait_sets(45);
+  // let it fill and overrun
+  wait_sets(FIFO_DEPTH + 6);
+  require(model.n_dropped > 0, "overrun");
+  apb_read(A_STATUS, value);
+  apb_write(A_STATUS, 32'h100);
+  apb_write(A_IRQ_STATUS, 32'h2);
+  drain_fifo();
+  apb_read(A_FIFO_DATA0, value, -1);
+  apb_write(A_IRQ_STATUS, 32'h7);
+  // flush at random clocks, some on a push
+  for (int n = 0; n < 30; n++) begin
+    wait_clocks($urandom_range(300));
+    apb_write(A_FIFO_CTRL, 32'h0000_0105);
+    apb_read(A_FIFO_STATUS, value);
+    if (n % 5 == 0) drain_fifo();
+  end
+  // THRESH at every value of a short range, reads while empty
+  for (int thr = 1; thr <= FIFO_DEPTH; thr += (FIFO_DEPTH > 16 ? 7 : 3)) begin
+    apb_write(A_FIFO_CTRL, 32'h100 | thr);
+    apb_write(A_IRQ_STATUS, 32'h1);
+    while (irq !== 1'b1) @(posedge clk);
+    apb_read(A_FIFO_STATUS, value);
+    drain_fifo();
+    apb_read(A_FIFO_DATA0, value, -1);
+    apb_write(A_IRQ_STATUS, 32'h1);
+  end
+  // push and pop on the same clock while full: a read timed around each set's push
+  apb_write(A_FIFO_CTRL, 32'h0000_0100 | FIFO_DEPTH);
+  for (int n = 0; n < 24; n++) begin
+    while (model.fifo.size() != FIFO_DEPTH || model.sets.size() != 0) @(posedge clk);
+    while (model.sets.size() == 0) @(posedge clk);
+    wait_clocks(LAT - 6 + $urandom_range(6));
+    apb_read((NCH == 4) ? A_FIFO_DATA1 : A_FIFO_DATA0, value, -1);
+  end
+  wait_sets(FIFO_DEPTH + 2);
+  require(model.n_push_pop_full > 0, "push and pop on one clock while full");
+  require(model.n_flushes >= 30, "flushes");
+  require(model.n_pops > 2 * FIFO_DEPTH, "pops");
+endtask
+
+// A data line stuck high, then low: full-scale clip, CLIP sticky, CLIP interrupt; then the
+// modulator overloaded; R 32, GAIN 0 (full scale is 2^15, one above the 16-bit maximum)
+task automatic case_stuck();
+  bit [31:0] value;
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_DECIM, 32'd32);
+  apb_write(A_FILTER, 32'h0000_001A);
+  apb_write(A_IRQ_ENABLE, 32'h4);
+  set_sources(F_OVERLOAD, F_DC_POS);
+  start_run(ch_en_all[7:4]);
+  wait_sets(60);
+  for (int l = 0; l < NUM_LINES; l++) stuck[l] = 1;
+  wait_sets(60);
+  require(model.n_clip_sets > 0, "clip on a line stuck high");
+  apb_read(A_STATUS, value);
+  apb_write(A_STATUS, 32'h0000_000F);
+  apb_write(A_IRQ_STATUS, 32'h4);
+  wait_sets(5);
+  for (int l = 0; l < NUM_LINES; l++) stuck[l] = 0;
+  wait_sets(60);
+  apb_read(A_STATUS, value);
+  apb_write(A_STATUS, 32'h0000_000F);
+  apb_write(A_IRQ_STATUS, 32'h4);
+  for (int l = 0; l < NUM_LINES; l++) stuck[l] = -1;
+  apb_write(A_FILTER, 32'h0000_0F0A);
+  wait_sets(80);
+  apb_read(A_STATUS, value);
+  drain_fifo();
+endtask
+
+// Channel enables and disables at random clocks; the other settings fixed
+task automatic case_chen(input int count);
+  set_sources(F_TONE_A, F_TONE_B);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_PDM_CLK, pdm_clk_word(8, 4, 0));
+  set_mic_delays(8, 1'b0);
+  apb_write(A_DECIM, 32'h0000_0020);
+  start_run(ch_en_all[7:4]);
+  for (int n = 0; n < count; n++) begin
+    bit [ 3:0] ch_en;
+    bit [31:0] value;
+    ch_en = 4'($urandom) & ch_en_all[7:4];
+    wait_clocks($urandom_range(8000));
+    apb_write(A_CTRL, {24'd0, ch_en, 4'h1});
+    if (n % 4 == 3) apb_write(A_DECIM, {23'd0, 1'($urandom), 8'd32});
+    if (n % 3 == 0) wait_sets(42);
+    apb_read(A_STATUS, value);
+    drain_fifo();
+  end
+  require(model.n_starts > count, "channel starts");
+  require(model.n_unmuted_lanes > 0, "unmuted lanes");
+endtask
+
+// The generated stimuli one after the other on every channel: sweep, silence, DC, overload
+task automatic case_stimuli();
+  int files[5] = '{F_SWEEP, F_SILENCE, F_DC_POS, F_DC_NEG, F_OVERLOAD};
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_FILTER, 32'h0000_0408);
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  for (int n = 0; n < 5; n++) begin
+    set_sources(files[n], files[(n+1)%5]);
+    for (int ch = 0; ch < 4; ch++) mic_pos[ch] = 0;
+    if (n == 3) apb_write(A_DECIM, 32'h0000_0120);
+    start_run(ch_en_all[7:4]);
+    run_sets_irq(100);
+    apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});
+    wait_clocks(100);
+  end
+  require(model.n_unmuted_lanes > 250 * NCH, "unmuted lanes");
+endtask
+
+// Random settings on the bench's seed: every field of section 11.1, random mic delays and
+// capture points, random channel enables, sets compared bit for bit
+task automatic case_random(input int settings);
+  for (int n = 0; n < settings; n++) begin
+    int div, r_decim, d2, capt_a, capt_b, window_clocks;
+    bit [3:0] ch_en;
+    do begin
+      div = 2 * $urandom_range(4, 127);
+      if ($urandom_range(3) != 0) div = 2 * $urandom_range(4, 20);
+      r_decim = $urandom_range(8, 128);
+      d2 = $urandom_range(1);
+      window_clocks = div * r_decim * (d2 + 1);
+    end while (div * r_decim < 256 || window_clocks > 12000);
+    capt_a = $urandom_range(div - 1);
+    capt_b = $urandom_range(div - 1);
+    if ($urandom_range(1) == 0) begin
+      capt_a = div / 2 + $urandom_range(div / 2 - 1);
+      capt_b = $urandom_range(div / 2 - 1);
+    end
+    set_mic_delays(div, 1'b1);
+    case ($urandom_range(
+        3
+    ))
+      0: set_sources(SRC_RANDOM, SRC_RANDOM);
+      1: set_sources(F_TONE_A, F_SWEEP);
+      2: set_sources(F_DC_NEG, F_OVERLOAD);
+      default: set_sources(F_SILENCE, F_TONE_B);
+    endcase
+    ch_en = ($urandom_range(3) == 0) ? 4'($urandom) & ch_en_all[7:4] : ch_en_all[7:4];
+    apb_write(A_CTRL, {24'd0, ch_en, 4'h0});
+    apb_write(A_PDM_CLK, pdm_clk_word(32, 16, 0), 4'hF, -1);
+    apb_write(A_DECIM, {23'd0, 1'(d2), 8'(r_decim)}, 4'hF, -1);
+    apb_write(A_PDM_CLK, pdm_clk_word(div, capt_a, capt_b), 4'hF, -1);
+    apb_write(A_FILTER, {20'd0, 4'($urandom), 3'd0, 1'($urandom), 4'($urandom_range(4, 15))});
+    apb_write(A_SETTLE, 32'($urandom_range(40, 60)));
+    apb_write(A_FIFO_CTRL, 32'h100 | $urandom_range(1, FIFO_DEPTH));
+    apb_write(A_IRQ_ENABLE, 32'($urandom_range(7)));
+    start_run(ch_en);
+    for (int k = 0; k < 4; k++) begin
+      wait_sets(15 + $urandom_range(10));
+      if ($urandom_range(3) == 0) apb_write(A_CTRL, {24'd0, 4'($urandom) & ch_en_all[7:4], 4'h1});
+      if ($urandom_range(2) == 0)
+        apb_write(A_FILTER, {20'd0, 4'($urandom), 3'd0, 1'($urandom), 4'($urandom_range(4, 15))});
+      drain_fifo();
+      apb_write(A_IRQ_STATUS, 32'h7);
+      apb_write(A_STATUS, 32'hFFFF_FFFF);
+    end
+  end
+  require(model.n_unmuted_lanes > settings * 10, "unmuted lanes");
+endtask
+
+task automatic run_case(input string name);
+  longint sets;
+  int count;
+  if (!$value$plusargs("sets=%d", sets)) sets = 300;
+  if (!$value$plusargs("count=%d", count)) count = 40;
+  set_mic_delays(16, 1'b0);
+  case (name)
+    "basic": case_stream(1'b0, 1'b0, sets);
+    "k48": case_stream(1'b1, 1'b0, sets);
+    "snr_default": case_stream(1'b0, 1'b1, sets);
+    "snr_k48": case_stream(1'b1, 1'b1, sets);
+    "response": case_response();
+    "regs": case_regs();
+    "restart": case_restart(count);
+    "reset": case_reset(count);
+    "fifo": case_fifo();
+    "stuck": case_stuck();
+    "chen": case_chen(count);
+    "stimuli": case_stimuli();
+    "random": case_random(count);
+    default: fail({"unknown case ", name});
+  endcase
+endtask
