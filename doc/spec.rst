@@ -700,3 +700,39 @@ together, A_DLY low, BIST enabled).
 One clock domain, 20 ns. The only asynchronous inputs are the two sdata pins, each through
 ``sync_2ff``. ``rst_n`` is synchronized outside the block. The constraints (``flow/``) give
 the clock, and input and output delays on every port with their reasons.
+
+14. Layout notes
+================
+
+``make pnr`` takes the block through the OpenROAD flow on IHP SG13G2 (``flow/``) and
+``make pnr-report`` prints routed nets, router DRC count and the worst setup and hold slack
+per corner on the extracted parasitics.
+
+Hold at the SRAM inputs. The shortest paths of the block end at the macros' data, address
+and enable pins: one flop and a buffer, about 0.23 ns at the fast corner, against a macro
+hold requirement of 0.19 to 0.33 ns and the 0.25 ns clock uncertainty. What covers the rest
+is clock skew: CTS builds one tree for the five macros and one for the 1,000-odd flops, and
+the flops' clock arrives later. The worst path of a run with a 0.2 ns hold margin
+(``u_corr.hist_wdata_reg[10]`` to the history macro's ``A_DIN[10]``, fast corner, ns):
+
+=========================================  ==================  ======================
+                                           after global route  after detailed route
+                                           (estimated)         (extracted)
+=========================================  ==================  ======================
+launch clock latency at the flop           0.850               0.513
+data path (clock to Q, buffer, wires)      0.264               0.230
+capture clock latency at the macro's CLK   0.446               0.347
+clock uncertainty                          0.250               0.250
+macro hold requirement                     0.186               0.235
+slack                                      +0.232              -0.089
+=========================================  ==================  ======================
+
+The register tree's latency is estimated 0.34 ns too late at global route, the macro
+branch's 0.10 ns: the skew that covers the hold requirement shrinks from 0.40 to 0.17 ns, and
+the sharper slew after extraction raises the requirement by 0.05 ns. The gap was 0.25 to
+0.32 ns on every failing pin (17 pins, all on the correlator's three macros). Hold repair
+runs at global route, so its margin must cover that gap: the flow settings repair hold there
+with a 0.4 ns margin and skip the clock-tree stage's repair (its placement-based estimate is
+coarser, and a margin there spent the repair buffer budget). A clock-tree run with
+``-delay_buffer_derate 0``, meant to drop the three latency-balancing buffers on the macro
+branch, inserted the same three and built the same tree, so it was not taken further.
