@@ -21,8 +21,18 @@ Every bench has a cycle watchdog that prints `FAIL` and stops.
 
 - `make run-NAME` builds and runs one test in `build/NAME/`.
 - `make test` runs them all in parallel and closes with `N passed, N failed`.
+- Tests with the same `.top`, `.files` and `.vflags` share one build, the first such test's
+  (`build/<first>/obj/`); run them from one make call, so that the build happens once.
+- A companion block's tests also go in `BLOCK_TESTS`: they join coverage at the block's
+  release. A long run outside `make test` is its own target that runs `make run-...` with
+  `TESTS=` set to its tests and ends with `$(call tests_passed,...)`, which fails when one
+  of them did not pass.
+- `KNOWN_FAIL` in the Makefile lists the tests whose failure is a known issue of the README:
+  reported, not fatal.
 
 Folders: `common/` shared bench parts (serial-ADC model), `models/` SRAM macro models,
-`unit/<unit>/` unit benches, `top/` the top-level benches, `gls/` the gate-level bench
-(`make gls`), `model/` the NumPy reference model and stimulus generator, `cases/` stimulus
-the project generates, `fixtures/` files taken from elsewhere.
+`unit/<unit>/` unit benches (also the shared `sync_2ff` and `sync_fifo`), `top/` the
+top-level benches, `gls/` the gate-level bench (`make gls`), `model/` the NumPy reference
+model and stimulus generator, `uart_stream/`, `pdm_rx/`, `quad_enc/`, `dotmatrix/` the
+companion blocks' benches and models, `cases/` stimulus the project generates (a folder per
+companion block), `fixtures/` files taken from elsewhere.
