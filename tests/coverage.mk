@@ -97,8 +97,8 @@ coverage: $(COV_DIR)/waivers.vlt
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 \
 	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log && \
 	verilator_coverage --report hier $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt && \
-	echo "coverage: left out (slowest, the goal is met without it): $(or $(COV_SKIP),none)" && \
+	echo "coverage: left out: top_stats (the slowest; the goal is met without it) and the companion blocks' tests (they join at each block's release)" && \
 	$(PYTHON) tests/coverage_summary.py $(COV_GOAL) $(COV_DIR)/report.txt \
-	  $(COV_DIR)/merged.dat $(COV_WAIVERS) $(RTL_FILES) $(wildcard checkers/*.sv) || fail=1; \
+	  $(COV_DIR)/merged.dat $(COV_WAIVERS) $(RTL_FILES) $(CHECKER_FILES) || fail=1; \
 	echo "coverage: annotated sources in $(COV_DIR)/annotate"; \
 	[ $$fail = 0 ]
