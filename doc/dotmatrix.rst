@@ -667,7 +667,7 @@ code   glyph    col0  col1  col2  col3  col4
 12. Verification plan
 =====================
 
-Tests (``tests/dotmatrix/``, written from this page by the verification engineer):
+Tests (``tests/dotmatrix/``, written from this page, independently of the RTL):
 
 - A display model from the pins only: it rebuilds the chain from ``m_col_sdata`` on each
   rising ``m_col_sclk``, the latched row on each rising ``m_col_latch``, and integrates per

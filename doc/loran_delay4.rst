@@ -885,8 +885,8 @@ The block's checkers, tests, proofs and flow settings follow ``common.rst`` sect
 
 Every test is self-checking, on a fixed seed, from random initial state, with every
 checker bound and a cycle watchdog that prints FAIL. Expected values come from a NumPy
-reference model written from this page (sections 4, 6, 8) and ``spec.rst`` by someone
-other than the designer; none come from the RTL. Each test runs under about 60 s, the
+reference model written from this page (sections 4, 6, 8) and ``spec.rst``, independently
+of the RTL; none come from the RTL. Each test runs under about 60 s, the
 block's tests together under about 3 minutes; longer runs are separate make targets.
 ``loran_delay``'s tests, proofs and mutants run unchanged and keep passing.
 

@@ -782,7 +782,7 @@ NEXT_SEQ, LAST_*       0                   kept                  kept
 10. Verification plan
 =====================
 
-Written by the verification engineer from this page, without the RTL: a host model in
+Written from this page, independently of the RTL: a host model in
 SystemVerilog (its own UART transmitter and receiver with a baud error knob of +-2 %, CTS
 and RTS, a packet decoder with its own CRC-16, a command encoder) and an APB source model
 (index and auto-incrementing data registers, result registers, random wait states,
