@@ -80,13 +80,15 @@ module apb_regs_rules_chk (
   wire ctrl_write_ok = accepted && pwrite && (paddr == `LD_REG_CTRL);
 
   // Observers. "Armed" for the register rules starts on the clock after an ARM write
-  // completes; readback is refused from the clock after a SOFT_RESET write completes.
+  // completes and ends on the clock after an ABORT write completes (one that meets a running
+  // measurement); readback is refused from the clock after a SOFT_RESET write completes.
   logic run_prev_reg;
   logic write_ok_reg;
   logic read_ok_reg;
   logic [11:0] done_addr_reg;
   logic [3:0] command_reg;
   logic arm_written_reg;
+  logic abort_written_reg;
   logic soft_reset_written_reg;
   logic locked_setup_reg;
   logic rec_valid_setup_reg;
@@ -101,12 +103,14 @@ module apb_regs_rules_chk (
       read_ok_reg            <= 1'b0;
       command_reg            <= 4'b0000;
       arm_written_reg        <= 1'b0;
+      abort_written_reg      <= 1'b0;
       soft_reset_written_reg <= 1'b0;
     end else begin
       write_ok_reg           <= accepted && pwrite;
       read_ok_reg            <= accepted && !pwrite;
       command_reg            <= ctrl_write_ok ? ctrl_command : 4'b0000;
       arm_written_reg        <= ctrl_write_ok && ctrl_command == 4'b0010;
+      abort_written_reg      <= ctrl_write_ok && ctrl_command == 4'b0100;
       soft_reset_written_reg <= ctrl_write_ok && ctrl_command == 4'b1000;
     end
     done_addr_reg <= paddr;
@@ -121,9 +125,9 @@ module apb_regs_rules_chk (
       default:            merged_reg <= corr_index_merged;
     endcase
     if (setup_phase) begin
-      locked_setup_reg       <= armed || arm_written_reg;
-      rec_valid_setup_reg    <= rec_valid;
-      result_valid_setup_reg <= result_valid;
+      locked_setup_reg       <= (armed && !abort_written_reg) || arm_written_reg;
+      rec_valid_setup_reg    <= rec_valid && !(armed && abort_written_reg);
+      result_valid_setup_reg <= result_valid && !(armed && abort_written_reg);
       soft_reset_setup_reg   <= soft_reset_written_reg;
     end
   end
@@ -280,6 +284,11 @@ module apb_regs_rules_chk (
   c_locked_after_arm :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && pslverr && !armed);
+  c_locked_after_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      complete && pwrite && locked && !pslverr && !locked_setup_reg && $past(
+      armed, 1
+  ));
   c_value_refused :
   cover property (@(posedge clk) disable iff (!rst_n) complete && pwrite && value_bad);
   c_unmapped :

@@ -159,18 +159,24 @@ CORR_DATA read while armed or with no valid result       PSLVERR, PRDATA 0, inde
 =======================================================  =======================================
 
 "Armed" is STATUS.ARMED, and counts from the clock after the ARM write completes: a
-locked-register write that follows an ARM write back to back is refused. Likewise BUF_DATA
-and CORR_DATA reads are refused from the clock after a SOFT_RESET write completes (there is
-no record and no result from then on).
+locked-register write that follows an ARM write back to back is refused. It ends on the
+clock after an ABORT write that meets a running measurement completes: a locked-register
+write back to back with such an ABORT is accepted, and BUF_DATA and CORR_DATA reads are
+refused from that clock (an aborted measurement leaves no record and no result). Likewise
+BUF_DATA and CORR_DATA reads are refused from the clock after a SOFT_RESET write completes
+(there is no record and no result from then on).
 
 STATUS follows the same clock. From the clock after an accepted ARM write completes, STATUS
 reads STATE = ARMED, ARMED = 1 and TRIGGERED, RESULT_VALID, OUT_OF_RANGE and RECORD_READY 0
-(FIRST_CH is kept); from the clock after a SOFT_RESET write completes it reads STATE = IDLE,
-ARMED, TRIGGERED, FIRST_CH, RESULT_VALID, OUT_OF_RANGE, RECORD_READY and PRIMED 0. A status
-poll back to back with the command never sees the measurement that came before it. The
-sticky bits are not touched by either command. The other registers change when the
-measurement control acts on the command, one clock later for ARM (TRIGGERED's source and
-the result) and two for SOFT_RESET (RESULT_LAG, PEAK_*, TRIG_TIME).
+(FIRST_CH is kept); from the clock after an ABORT write that meets a running measurement
+completes, it reads STATE = IDLE and ARMED, RESULT_VALID, OUT_OF_RANGE and RECORD_READY 0
+(TRIGGERED, FIRST_CH and PRIMED are kept); from the clock after a SOFT_RESET write completes
+it reads STATE = IDLE, ARMED, TRIGGERED, FIRST_CH, RESULT_VALID, OUT_OF_RANGE, RECORD_READY
+and PRIMED 0. A status poll back to back with the command never sees the measurement that
+came before it. The sticky bits are not touched by these commands. The other registers
+change when the measurement control acts on the command, one clock later for ARM
+(TRIGGERED's source and the result) and ABORT, and two for SOFT_RESET (RESULT_LAG, PEAK_*,
+TRIG_TIME).
 
 Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA reads insert
 1 to 3 wait states while ``apb_regs`` fetches the word from ``capbuf`` or ``corr``.

@@ -244,7 +244,9 @@ module apb_regs_formal (
     done_write_prev_reg <= pwrite;
     done_addr_prev_reg  <= paddr;
     if (setup_phase) begin
-      armed_setup_reg   <= armed;
+      // An ABORT that meets a running measurement ends "armed" from the clock after its
+      // write, the clock its command pulse is out.
+      armed_setup_reg   <= armed && !cmd_abort;
       window_merged_reg <= window_merged;
     end
     window_prev_reg  <= cfg_window;

@@ -195,24 +195,30 @@ module apb_regs (
     ctrl_word[`LD_CTRL_CH_EN_MSB:`LD_CTRL_CH_EN_LSB] = ch_en_reg;
   end
 
-  // STATUS shows an accepted ARM or a SOFT_RESET from the clock after its write completes,
-  // as the refusal rules do, while meas_ctrl and the units act on it one or two clocks later:
-  // a poll right after the command never sees the measurement that came before it.
+  // STATUS shows an accepted ARM, an ABORT or a SOFT_RESET from the clock after its write
+  // completes, as the refusal rules do, while meas_ctrl and the units act on it one or two
+  // clocks later: a poll right after the command never sees the measurement before it.
+  // meas_ctrl takes an ABORT that meets a running measurement on the clock of the command
+  // pulse, so the measurement is shown ended on that clock.
   wire arm_taking = arm_pending_reg & ~armed;
+  wire abort_taking = cmd_abort_reg & armed;
   wire status_cleared = soft_reset_pending_reg;
-  wire [1:0] state_shown = status_cleared ? `LD_STATE_IDLE : arm_taking ? `LD_STATE_ARMED : state;
-  wire result_shown = result_valid & ~arm_taking & ~status_cleared;
+  wire armed_shown = (armed & ~abort_taking) | arm_taking;
+  wire [1:0] state_shown = (status_cleared | abort_taking) ? `LD_STATE_IDLE :
+      arm_taking ? `LD_STATE_ARMED : state;
+  wire result_shown = result_valid & ~arm_taking & ~abort_taking & ~status_cleared;
 
   always @* begin
     status_word = 32'd0;
     status_word[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] = state_shown;
-    status_word[`LD_STATUS_ARMED] = (armed | arm_taking) & ~status_cleared;
+    status_word[`LD_STATUS_ARMED] = armed_shown & ~status_cleared;
     status_word[`LD_STATUS_TRIGGERED] = triggered_reg & ~arm_taking & ~status_cleared;
     status_word[`LD_STATUS_FIRST_CH_MSB:`LD_STATUS_FIRST_CH_LSB] =
         status_cleared ? 2'd0 : first_ch_reg;
     status_word[`LD_STATUS_RESULT_VALID] = result_shown;
     status_word[`LD_STATUS_OUT_OF_RANGE] = result_shown & pk_oor;
-    status_word[`LD_STATUS_RECORD_READY] = rec_valid & ~armed & ~arm_taking & ~status_cleared;
+    status_word[`LD_STATUS_RECORD_READY] = rec_valid & ~armed_shown & ~abort_taking &
+        ~status_cleared;
     status_word[`LD_STATUS_PRIMED] = primed & ~status_cleared;
     status_word[`LD_STATUS_ADC0_ERR] = adc_err_reg[0];
     status_word[`LD_STATUS_ADC1_ERR] = adc_err_reg[1];
@@ -293,10 +299,11 @@ module apb_regs (
   wire corr_index_bad = (corr_index_merged >= NUM_LAGS);
 
   // "Armed" starts on the clock after an ARM write completes, before meas_ctrl reports it,
-  // and the record and result are gone from the clock after a SOFT_RESET write completes.
-  wire armed_now = armed | arm_pending_reg;
-  wire buf_read_ok = ~armed_now & rec_valid & ~soft_reset_pending_reg;
-  wire corr_read_ok = ~armed_now & result_valid & ~soft_reset_pending_reg;
+  // and ends on the clock after an ABORT write completes; the record and result are gone
+  // from the clock after a SOFT_RESET write completes.
+  wire armed_now = (armed & ~abort_taking) | arm_pending_reg;
+  wire buf_read_ok = ~armed_now & rec_valid & ~abort_taking & ~soft_reset_pending_reg;
+  wire corr_read_ok = ~armed_now & result_valid & ~abort_taking & ~soft_reset_pending_reg;
 
   wire read_only_hit = hit[REG_ID] | hit[REG_RESULT_LAG] | hit[REG_PEAK_VALUE] |
       hit[REG_PEAK_PREV] | hit[REG_PEAK_NEXT] | hit[REG_TRIG_TIME] | hit[REG_SAMPLE_COUNT] |

@@ -167,15 +167,22 @@ module tb_apb_regs;
   // ---------------------------------------------------------------------------------------
   // Stand-in for meas_ctrl, peak, trig, capbuf and corr as apb_regs sees them: commands move
   // the state, soft reset reaches the datapath one clock after its command and clears the
-  // results, the record, the baselines and the history priming.
+  // results, the record, the baselines and the history priming. meas_ctrl takes ARM and
+  // ABORT on the clock they arrive: state, result_valid and its arm or abort pulse change
+  // from the next clock. capbuf drops rec_valid on the clock of the abort pulse, and on the
+  // clock after the arm pulse.
   assign armed = (state != ST_IDLE);
+  logic rec_clear_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       soft_reset <= 1'b0;
+      rec_clear_pending <= 1'b0;
     end else begin
       soft_reset <= cmd_soft_reset;
+      rec_clear_pending <= 1'b0;
+      if (rec_clear_pending) rec_valid <= 1'b0;
       if (cmd_soft_reset) begin
         state <= ST_IDLE;
         result_valid <= 1'b0;
@@ -195,7 +202,7 @@ module tb_apb_regs;
       end else if (cmd_arm && state == ST_IDLE) begin
         state <= ST_ARMED;
         result_valid <= 1'b0;
-        rec_valid <= 1'b0;
+        rec_clear_pending <= 1'b1;
       end
     end
   end
@@ -306,8 +313,10 @@ module tb_apb_regs;
   // The measurement inputs as an access sees them: the values held at the clock of its setup
   // phase, taken when the setup phase starts. From the clock after an accepted ARM write
   // completes, STATUS and the readback rules see ARMED with no result and no record; from the
-  // clock after a SOFT_RESET write completes, IDLE with no result, no record and no priming.
-  // TRIGGERED and FIRST_CH follow the command in the model registers themselves.
+  // clock after an ABORT write that meets a running measurement completes, IDLE with no
+  // result and no record (the stand-in goes idle a clock later); from the clock after a
+  // SOFT_RESET write completes, IDLE with no result, no record and no priming. TRIGGERED and
+  // FIRST_CH follow the command in the model registers themselves.
   logic [ 1:0] v_state = ST_IDLE;
   logic        v_armed = 1'b0;
   logic        v_result_valid = 1'b0;
@@ -328,6 +337,11 @@ module tb_apb_regs;
     if (command == CMD_ARM) begin
       v_state = ST_ARMED;
       v_armed = 1'b1;
+      v_result_valid = 1'b0;
+      v_rec_valid = 1'b0;
+    end else if (command == CMD_ABORT) begin
+      v_state = ST_IDLE;
+      v_armed = 1'b0;
       v_result_valid = 1'b0;
       v_rec_valid = 1'b0;
     end else if (command == CMD_SOFT_RESET) begin
@@ -514,8 +528,8 @@ module tb_apb_regs;
   int            wait_max = 0;
   int            fetch_count = 0;
   int            refused_count = 0;
-  // The command of the last access (ARM only when accepted, SOFT_RESET) and the time it
-  // returned: an access starting at that time is back to back with it.
+  // The command of the last access (ARM and ABORT only when they act, SOFT_RESET) and the
+  // time it returned: an access starting at that time is back to back with it.
   logic    [3:0] last_command = 4'b0000;
   realtime       last_done_time = -1.0;
   bit            last_b2b = 1'b0;
@@ -615,7 +629,8 @@ module tb_apb_regs;
     if (write && !want_slverr && addr == `LD_REG_CTRL) begin
       last_command = ctrl_command(wdata, strb);
       if (last_command == CMD_ARM && was_armed) last_command = 4'b0000;
-      if (last_command != CMD_ARM && last_command != CMD_SOFT_RESET) last_command = 4'b0000;
+      if (last_command == CMD_ABORT && !was_armed) last_command = 4'b0000;
+      if (last_command == CMD_SW_TRIG) last_command = 4'b0000;
     end
     last_done_time = $realtime;
     if (write && !want_slverr) model_write(addr, wdata, strb, was_armed);
@@ -1482,6 +1497,242 @@ module tb_apb_regs;
     apb_write(`LD_REG_STATUS, 32'h0007_0000);
   endtask
 
+  // An access and its expected completion, for the accesses after a command that are not
+  // back to back with it.
+  task automatic expect_value(input string what, input logic [31:0] rdata, input bit slverr,
+                              input logic [31:0] want_rdata, input bit want_slverr);
+    if (slverr !== want_slverr || rdata !== want_rdata)
+      fail($sformatf(
+           "%s: PRDATA %h PSLVERR %b, expected %h %b", what, rdata, slverr, want_rdata, want_slverr
+           ));
+  endtask
+
+  // A CTRL write and a write whose setup phase is the clock after the CTRL write completes.
+  task automatic command_then_write(input logic [31:0] ctrl_data, input logic [11:0] addr,
+                                    input logic [31:0] wdata, output logic [31:0] rdata,
+                                    output bit slverr);
+    logic [31:0] write_rdata;
+    bit write_slverr;
+    apb_request(1'b1, `LD_REG_CTRL, ctrl_data, 4'hF, write_rdata, write_slverr);
+    apb_request(1'b1, addr, wdata, 4'hF, rdata, slverr);
+  endtask
+
+  // A running measurement from IDLE, left in ARMED, WAIT_TRIG or ACQUIRE (with a complete
+  // record). With `held`, a measurement under AUTO_REARM ran to its end first: TRIGGERED,
+  // FIRST_CH and a result at -146 (OUT_OF_RANGE) are held across the automatic re-arm. With
+  // `sticky`, ADC0_ERR, ADC1_ERR and RESULT_OVERRUN are set before the ARM.
+  task automatic running_measurement(input logic [1:0] run_state, input bit held, input bit sticky,
+                                     input logic [1:0] first);
+    if (armed) command(32'h0000_0302);
+    apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    if (sticky) begin
+      sample (8'h21, 8'h43, 2'b11, 1'b0, 2'b00);
+      random_result();
+      random_result();
+      apb_check_read(`LD_REG_RESULT_LAG);
+    end
+    command(held ? 32'h0000_0311 : 32'h0000_0301);
+    if (held) begin
+      set_state(ST_WAIT_TRIG);
+      sample (8'h5A, 8'hA5, 2'b00, 1'b1, ~first);
+      set_state(ST_ACQUIRE);
+      result(9'h16E, 26'h000_4321, 26'h000_1234, 26'h000_0042, 1'b1);
+      apb_check_read(`LD_REG_RESULT_LAG);
+      record_done();
+      // Automatic re-arm: capbuf's arm pulse clears the record, the result stays.
+      state = ST_ARMED;
+      rec_valid = 1'b0;
+      tick(2);
+    end
+    if (run_state != ST_ARMED) set_state(ST_WAIT_TRIG);
+    if (run_state == ST_ACQUIRE) begin
+      sample (8'h3C, 8'hC3, 2'b00, 1'b1, first);
+      set_state(ST_ACQUIRE);
+      record_done();
+    end
+  endtask
+
+  // ABORT that meets a running measurement: from the clock after the write completes STATUS
+  // reads IDLE with no result and no record (TRIGGERED, FIRST_CH, PRIMED and the sticky bits
+  // kept), locked registers take writes and BUF_DATA and CORR_DATA reads are refused, back
+  // to back with the write and after it. ABORT in IDLE changes nothing. Expected values are
+  // literals of the register map or STATUS before the ABORT masked to the kept fields.
+  task automatic check_abort_rules();
+    localparam logic [31:0] KEPT_FIELDS = 32'h0007_0238;
+    logic  [11:0] locked        [4];
+    logic  [31:0] legal         [4];
+    logic  [31:0] rdata;
+    logic  [31:0] status_before;
+    logic  [31:0] want_status;
+    logic  [31:0] abort_data;
+    bit           slverr;
+    int           case_count;
+    string        what;
+    locked = '{`LD_REG_THRESH, `LD_REG_HOLDOFF, `LD_REG_PRETRIG, `LD_REG_WINDOW};
+    legal = '{32'h0003_0510, 32'd77, 32'd300, 32'd500};
+    case_count = 0;
+    for (int run_state = 1; run_state <= 3; run_state++) begin
+      for (int held = 0; held <= 1; held++) begin
+        for (int probe = 0; probe < 10; probe++) begin
+          case_count++;
+          what   = $sformatf("ABORT in state %0d%s", run_state, held ? " with a held result" : "");
+          primed = 1'((probe + run_state + held) % 2);
+          tick(2);
+          running_measurement(2'(run_state), held != 0, ((probe + held) % 2) != 0,
+                              2'(1 + probe % 3));
+          apb_write(`LD_REG_BUF_INDEX, 32'(100 + case_count));
+          apb_write(`LD_REG_CORR_INDEX, 32'(150 + case_count));
+          apb_read(`LD_REG_STATUS, status_before);
+          if (status_before[`LD_STATUS_STATE_MSB:`LD_STATUS_STATE_LSB] !== 2'(run_state) ||
+              status_before[`LD_STATUS_ARMED] !== 1'b1 ||
+              status_before[`LD_STATUS_RESULT_VALID] !== 1'(held) ||
+              status_before[`LD_STATUS_TRIGGERED] !== (run_state == 3 || held != 0))
+            fail($sformatf("%s: bench: STATUS %h before the ABORT", what, status_before));
+          want_status = status_before & KEPT_FIELDS;
+          // With a held result the ABORT write keeps AUTO_REARM set.
+          abort_data  = held ? 32'h0000_0312 : 32'h0000_0302;
+          case (probe)
+            0: begin
+              command_then_read(abort_data, `LD_REG_STATUS, rdata, slverr);
+              expect_read({what, ": STATUS back to back"}, rdata, slverr, want_status, 1'b0);
+              apb_read(`LD_REG_STATUS, rdata);
+              expect_value({what, ": STATUS two clocks after"}, rdata, 1'b0, want_status, 1'b0);
+              tick(1);
+              apb_read(`LD_REG_STATUS, rdata);
+              expect_value({what, ": STATUS later"}, rdata, 1'b0, want_status, 1'b0);
+              tick(2);
+              apb_read(`LD_REG_STATUS, rdata);
+              expect_value({what, ": STATUS later"}, rdata, 1'b0, want_status, 1'b0);
+            end
+            1, 2, 3, 4: begin
+              logic [31:0] value;
+              value = legal[probe-1] + 32'(case_count);
+              command_then_write(abort_data, locked[probe-1], value, rdata, slverr);
+              expect_read($sformatf("%s: write 0x%03h back to back", what, locked[probe-1]), rdata,
+                          slverr, 32'd0, 1'b0);
+              apb_read(locked[probe-1], rdata);
+              expect_value($sformatf("%s: 0x%03h after the write", what, locked[probe-1]), rdata,
+                           1'b0, value, 1'b0);
+              // The other locked registers are open from then on too.
+              for (int j = 0; j < 4; j++) begin
+                apb_request(1'b1, locked[j], legal[j] + 32'(case_count + 1), 4'hF, rdata, slverr);
+                expect_value($sformatf("%s: later write 0x%03h", what, locked[j]), rdata, slverr,
+                             32'd0, 1'b0);
+              end
+            end
+            5: begin
+              command_then_read(abort_data, `LD_REG_BUF_DATA, rdata, slverr);
+              expect_read({what, ": BUF_DATA back to back"}, rdata, slverr, 32'd0, 1'b1);
+              apb_request(1'b0, `LD_REG_BUF_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": BUF_DATA two clocks after"}, rdata, slverr, 32'd0, 1'b1);
+              tick(1);
+              apb_request(1'b0, `LD_REG_BUF_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": BUF_DATA later"}, rdata, slverr, 32'd0, 1'b1);
+              apb_read(`LD_REG_BUF_INDEX, rdata);
+              expect_value({what, ": BUF_INDEX after refused reads"}, rdata, 1'b0,
+                           32'(100 + case_count), 1'b0);
+            end
+            6: begin
+              command_then_read(abort_data, `LD_REG_CORR_DATA, rdata, slverr);
+              expect_read({what, ": CORR_DATA back to back"}, rdata, slverr, 32'd0, 1'b1);
+              apb_request(1'b0, `LD_REG_CORR_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": CORR_DATA two clocks after"}, rdata, slverr, 32'd0, 1'b1);
+              tick(1);
+              apb_request(1'b0, `LD_REG_CORR_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": CORR_DATA later"}, rdata, slverr, 32'd0, 1'b1);
+              apb_read(`LD_REG_CORR_INDEX, rdata);
+              expect_value({what, ": CORR_INDEX after refused reads"}, rdata, 1'b0,
+                           32'(150 + case_count), 1'b0);
+            end
+            // One idle clock after the ABORT write: the first setup phase in which the inputs
+            // from the measurement control and capbuf already show the abort.
+            7: begin
+              apb_write(`LD_REG_CTRL, abort_data);
+              tick(1);
+              apb_request(1'b0, `LD_REG_STATUS, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": STATUS after an idle clock"}, rdata, slverr, want_status,
+                           1'b0);
+            end
+            8: begin
+              apb_write(`LD_REG_CTRL, abort_data);
+              tick(1);
+              apb_request(1'b0, `LD_REG_BUF_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": BUF_DATA after an idle clock"}, rdata, slverr, 32'd0, 1'b1);
+              apb_read(`LD_REG_BUF_INDEX, rdata);
+              expect_value({what, ": BUF_INDEX after a refused read"}, rdata, 1'b0,
+                           32'(100 + case_count), 1'b0);
+            end
+            default: begin
+              apb_write(`LD_REG_CTRL, abort_data);
+              tick(1);
+              apb_request(1'b0, `LD_REG_CORR_DATA, 32'd0, 4'hF, rdata, slverr);
+              expect_value({what, ": CORR_DATA after an idle clock"}, rdata, slverr, 32'd0, 1'b1);
+              apb_read(`LD_REG_CORR_INDEX, rdata);
+              expect_value({what, ": CORR_INDEX after a refused read"}, rdata, 1'b0,
+                           32'(150 + case_count), 1'b0);
+            end
+          endcase
+          tick(3);
+          apb_read(`LD_REG_STATUS, rdata);
+          expect_value({what, ": STATUS once the stand-in acted"}, rdata, 1'b0, want_status, 1'b0);
+        end
+      end
+    end
+    // ABORT in IDLE with a held result, a record, TRIGGERED, FIRST_CH, PRIMED and ADC0_ERR:
+    // STATUS and the readback rules are those before it.
+    for (int probe = 0; probe < 4; probe++) begin
+      what = $sformatf("ABORT in IDLE, case %0d", probe);
+      apb_write(`LD_REG_STATUS, 32'h0007_0000);
+      primed = 1'b1;
+      tick(2);
+      held_measurement(2'b10, 2'b01, 9'h092);
+      apb_write(`LD_REG_BUF_INDEX, 32'd2047);
+      apb_write(`LD_REG_CORR_INDEX, 32'd292);
+      apb_read(`LD_REG_STATUS, status_before);
+      if (status_before !== 32'h0001_03E8)
+        fail($sformatf("%s: bench: STATUS %h before the ABORT", what, status_before));
+      case (probe)
+        0: begin
+          command_then_read(32'h0000_0302, `LD_REG_STATUS, rdata, slverr);
+          expect_read({what, ": STATUS back to back"}, rdata, slverr, status_before, 1'b0);
+          apb_read(`LD_REG_STATUS, rdata);
+          expect_value({what, ": STATUS two clocks after"}, rdata, 1'b0, status_before, 1'b0);
+        end
+        1: begin
+          command_then_read(32'h0000_0302, `LD_REG_BUF_DATA, rdata, slverr);
+          expect_read({what, ": BUF_DATA back to back"}, rdata, slverr, {16'd0, buf_mem[2047]},
+                      1'b0);
+          apb_read(`LD_REG_BUF_INDEX, rdata);
+          expect_value({what, ": BUF_INDEX after the read"}, rdata, 1'b0, 32'd0, 1'b0);
+        end
+        2: begin
+          command_then_read(32'h0000_0302, `LD_REG_CORR_DATA, rdata, slverr);
+          expect_read({what, ": CORR_DATA back to back"}, rdata, slverr, sext26(corr_mem[292]),
+                      1'b0);
+          apb_read(`LD_REG_CORR_INDEX, rdata);
+          expect_value({what, ": CORR_INDEX after the read"}, rdata, 1'b0, 32'd0, 1'b0);
+        end
+        default: begin
+          command_then_write(32'h0000_0302, `LD_REG_WINDOW, 32'd700, rdata, slverr);
+          expect_read({what, ": WINDOW write back to back"}, rdata, slverr, 32'd0, 1'b0);
+          apb_read(`LD_REG_WINDOW, rdata);
+          expect_value({what, ": WINDOW after the write"}, rdata, 1'b0, 32'd700, 1'b0);
+        end
+      endcase
+      tick(3);
+      apb_read(`LD_REG_STATUS, rdata);
+      expect_value({what, ": STATUS later"}, rdata, 1'b0, status_before, 1'b0);
+      apb_write(`LD_REG_STATUS, 32'h0007_0000);
+    end
+    // Back to the reset configuration for what follows.
+    apb_write(`LD_REG_CTRL, 32'h0000_0300);
+    apb_write(`LD_REG_THRESH, `LD_THRESH_RESET);
+    apb_write(`LD_REG_HOLDOFF, 32'd0);
+    apb_write(`LD_REG_PRETRIG, `LD_PRETRIG_RESET);
+    apb_write(`LD_REG_WINDOW, `LD_WINDOW_RESET);
+    check_all_registers();
+  endtask
+
   // Random accesses and events against the model.
   task automatic random_mix(input int count);
     logic [31:0] rdata;
@@ -1555,6 +1806,7 @@ module tb_apb_regs;
     check_readback();
     check_soft_reset();
     check_command_status();
+    check_abort_rules();
     random_mix(RANDOM_OPS);
     // Hard reset in operation: every register back to its reset value.
     hard_reset();
