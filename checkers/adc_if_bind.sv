@@ -1,7 +1,8 @@
 // Binds the timing checker to every adc_if instance, with the unit's own parameters.
 bind adc_if adc_if_chk #(
-    .SAMPLE_DIV(SAMPLE_DIV),
-    .LEAD_BITS (LEAD_BITS)
+    .SAMPLE_DIV  (SAMPLE_DIV),
+    .LEAD_BITS   (LEAD_BITS),
+    .NUM_CHANNELS(NUM_CHANNELS)
 ) u_adc_if_chk (
     .clk         (clk),
     .rst_n       (rst_n),

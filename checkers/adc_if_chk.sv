@@ -1,8 +1,10 @@
 // Timing checker for adc_if: exact start period and width, sclk waveform and phase, one
-// sample strobe per period at its fixed phase, frame length and the bad-frame rules.
+// sample strobe per period at its fixed phase, frame length and the bad-frame rules of every
+// channel (channels 1 and up packed in 8-bit lanes on sample_x1).
 module adc_if_chk #(
-    parameter int SAMPLE_DIV = 1136,
-    parameter int LEAD_BITS  = 4
+    parameter int SAMPLE_DIV   = 1136,
+    parameter int LEAD_BITS    = 4,
+    parameter int NUM_CHANNELS = 2
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -12,8 +14,8 @@ module adc_if_chk #(
     input logic                          start1,
     input logic                          sample_valid,
     input logic [                   7:0] sample_x0,
-    input logic [                   7:0] sample_x1,
-    input logic [                   1:0] sample_err,
+    input logic [8*(NUM_CHANNELS-1)-1:0] sample_x1,
+    input logic [      NUM_CHANNELS-1:0] sample_err,
     // internal: timebase phase and the deserializer's bit-take strobe
     input logic [$clog2(SAMPLE_DIV)-1:0] phase,
     input logic                          take_bit
@@ -217,37 +219,33 @@ module adc_if_chk #(
   assert property (p_samples_hold)
   else $error("adc_if: sample outputs changed without a strobe");
 
-  property p_repeat_ch0;
-    @(posedge clk) disable iff (!rst_n) (sample_valid && sample_err[0]) |-> $stable(
-        sample_x0
-    );
-  endproperty
-  a_repeat_ch0 :
-  assert property (p_repeat_ch0)
-  else $error("adc_if: bad frame on channel 0 did not repeat the previous sample");
+  // Every channel's sample, lane c for channel c.
+  wire [8*NUM_CHANNELS-1:0] samples = {sample_x1, sample_x0};
 
-  property p_repeat_ch1;
-    @(posedge clk) disable iff (!rst_n) (sample_valid && sample_err[1]) |-> $stable(
-        sample_x1
-    );
-  endproperty
-  a_repeat_ch1 :
-  assert property (p_repeat_ch1)
-  else $error("adc_if: bad frame on channel 1 did not repeat the previous sample");
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_channel
+    property p_repeat;
+      @(posedge clk) disable iff (!rst_n) (sample_valid && sample_err[ch]) |-> $stable(
+          samples[8*ch+:8]
+      );
+    endproperty
+    a_repeat :
+    assert property (p_repeat)
+    else $error("adc_if: bad frame on channel %0d did not repeat the previous sample", ch);
+
+    // Cover point: this channel's bad frame alone.
+    c_err :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sample_valid && sample_err == NUM_CHANNELS'(1 << ch));
+  end
 
   property p_cut_frame_bad;
-    @(posedge clk) disable iff (!rst_n) (sample_valid && cut_seen) |-> (sample_err == 2'b11);
+    @(posedge clk) disable iff (!rst_n) (sample_valid && cut_seen) |-> (sample_err == '1);
   endproperty
   a_cut_frame_bad :
   assert property (p_cut_frame_bad)
-  else $error("adc_if: frame cut by soft reset not flagged on both channels");
+  else $error("adc_if: frame cut by soft reset not flagged on every channel");
 
-  // Cover points: each channel's bad frame, a soft reset inside and outside the frame, a hard
-  // reset in mid-frame.
-  c_err_ch0 :
-  cover property (@(posedge clk) disable iff (!rst_n) sample_valid && sample_err == 2'b01);
-  c_err_ch1 :
-  cover property (@(posedge clk) disable iff (!rst_n) sample_valid && sample_err == 2'b10);
+  // Cover points: a soft reset inside and outside the frame, a hard reset in mid-frame.
   c_soft_reset_in_frame :
   cover property (@(posedge clk) disable iff (!rst_n) soft_reset && in_frame);
   c_soft_reset_outside_frame :

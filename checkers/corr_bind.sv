@@ -1,5 +1,7 @@
-// Binds the correlator checker to every corr instance, with its internal bank controls.
+// Binds the correlator checker to every corr instance, with its internal bank controls and
+// every lane's adder operands.
 bind corr corr_chk #(
+    .NUM_PAIRS (NUM_PAIRS),
     .MAX_LAG   (MAX_LAG),
     .ACC_WIDTH (ACC_WIDTH),
     .WINDOW_MAX(WINDOW_MAX)
@@ -33,7 +35,7 @@ bind corr corr_chk #(
     .odd_wr      (odd_wr),
     .odd_rb      (odd_rb),
     .add_valid   (d_valid_reg),
-    .add_acc     (acc_reg),
-    .add_product (product_reg),
-    .wb_value    (acc_wdata[ACC_WIDTH-1:0])
+    .add_acc     (acc_lanes),
+    .add_product (product_lanes),
+    .wb_value    (acc_wdata[ACC_WIDTH*NUM_PAIRS-1:0])
 );

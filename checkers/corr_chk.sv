@@ -1,7 +1,9 @@
 // Checker of the correlator: one write-back of every lag per sample of a window, in order, on
-// consecutive clocks and soon after the strobe; one access per bank a clock; no accumulator
-// overflow; readback only while idle; priming. Bound to corr with its internal bank controls.
+// consecutive clocks and soon after the strobe; one access per bank a clock; in every pair's
+// lane no accumulator overflow and a write-back that is the lane's own sum; readback only
+// while idle; priming. Bound to corr with its internal bank controls and adder operands.
 module corr_chk #(
+    parameter int NUM_PAIRS    = 1,
     parameter int MAX_LAG      = 146,
     parameter int ACC_WIDTH    = 26,
     parameter int WINDOW_MAX   = 1024,
@@ -10,39 +12,40 @@ module corr_chk #(
     parameter int READ_LATENCY = 2,
     parameter int MIN_SPACING  = 400
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 soft_reset,
-    input logic                 abort,
-    input logic [         10:0] cfg_window,
-    input logic                 s_valid,
-    input logic                 s_trig,
-    input logic                 primed,
-    input logic                 busy,
-    input logic                 win_done,
-    input logic                 m_pk_valid,
-    input logic [          8:0] m_pk_index,
-    input logic [ACC_WIDTH-1:0] m_pk_value,
-    input logic                 m_pk_first,
-    input logic                 m_pk_last,
-    input logic                 acc_wr_valid,
-    input logic [          8:0] acc_wr_index,
-    input logic                 rd_req,
-    input logic [          8:0] rd_index,
-    input logic                 rd_valid,
-    // internal: history port, per-bank read, write and readback requests, adder operands
-    input logic                 hist_req,
-    input logic                 hist_we,
-    input logic                 even_rd,
-    input logic                 even_wr,
-    input logic                 even_rb,
-    input logic                 odd_rd,
-    input logic                 odd_wr,
-    input logic                 odd_rb,
-    input logic                 add_valid,
-    input logic [ACC_WIDTH-1:0] add_acc,
-    input logic [         15:0] add_product,
-    input logic [ACC_WIDTH-1:0] wb_value
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           soft_reset,
+    input logic                           abort,
+    input logic [                   10:0] cfg_window,
+    input logic                           s_valid,
+    input logic                           s_trig,
+    input logic                           primed,
+    input logic                           busy,
+    input logic                           win_done,
+    input logic                           m_pk_valid,
+    input logic [                    8:0] m_pk_index,
+    input logic [ACC_WIDTH*NUM_PAIRS-1:0] m_pk_value,
+    input logic                           m_pk_first,
+    input logic                           m_pk_last,
+    input logic                           acc_wr_valid,
+    input logic [                    8:0] acc_wr_index,
+    input logic                           rd_req,
+    input logic [                    8:0] rd_index,
+    input logic                           rd_valid,
+    // internal: history port, per-bank read, write and readback requests, every lane's adder
+    // operands and write-back value (lane p-1 for pair p)
+    input logic                           hist_req,
+    input logic                           hist_we,
+    input logic                           even_rd,
+    input logic                           even_wr,
+    input logic                           even_rb,
+    input logic                           odd_rd,
+    input logic                           odd_wr,
+    input logic                           odd_rb,
+    input logic                           add_valid,
+    input logic [ACC_WIDTH*NUM_PAIRS-1:0] add_acc,
+    input logic [       16*NUM_PAIRS-1:0] add_product,
+    input logic [ACC_WIDTH*NUM_PAIRS-1:0] wb_value
 );
 
   localparam int NUM_LAGS = 2 * MAX_LAG + 1;
@@ -282,17 +285,38 @@ module corr_chk #(
   assert property (p_odd_one_access)
   else $error("corr: odd bank read %0d write %0d readback %0d", odd_rd, odd_wr, odd_rb);
 
-  // Adder: the bank word plus the product stays inside ACC_WIDTH bits signed.
-  wire [ACC_WIDTH:0] add_full = {add_acc[ACC_WIDTH-1], add_acc} +
-      {{(ACC_WIDTH - 15) {add_product[15]}}, add_product};
+  for (genvar lane = 0; lane < NUM_PAIRS; lane++) begin : gen_lane
+    wire [ACC_WIDTH-1:0] acc = add_acc[ACC_WIDTH*lane+:ACC_WIDTH];
+    wire [15:0] product = add_product[16*lane+:16];
+    wire [ACC_WIDTH-1:0] wb = wb_value[ACC_WIDTH*lane+:ACC_WIDTH];
 
-  property p_no_overflow;
-    @(posedge clk) disable iff (!rst_n)
-      add_valid |-> (add_full[ACC_WIDTH] == add_full[ACC_WIDTH-1]);
-  endproperty
-  a_no_overflow :
-  assert property (p_no_overflow)
-  else $error("corr: accumulator overflow, %0d + %0d", $signed(add_acc), $signed(add_product));
+    // Adder: the bank word plus the product stays inside ACC_WIDTH bits signed.
+    wire [  ACC_WIDTH:0] add_full = {acc[ACC_WIDTH-1], acc} +
+        {{(ACC_WIDTH - 15) {product[15]}}, product};
+
+    property p_no_overflow;
+      @(posedge clk) disable iff (!rst_n)
+        add_valid |-> (add_full[ACC_WIDTH] == add_full[ACC_WIDTH-1]);
+    endproperty
+    a_no_overflow :
+    assert property (p_no_overflow)
+    else
+      $error(
+          "corr: lane %0d accumulator overflow, %0d + %0d", lane, $signed(acc), $signed(product)
+      );
+
+    // Write-back: the lane's own sum of the clock before, never another lane's. The sum is
+    // kept in a register here rather than taken with $past of a net of the bound unit.
+    logic [ACC_WIDTH-1:0] sum_expect;
+    always_ff @(posedge clk) sum_expect <= add_full[ACC_WIDTH-1:0];
+
+    property p_writeback_is_sum;
+      @(posedge clk) disable iff (!rst_n) acc_wr_valid |-> wb == sum_expect;
+    endproperty
+    a_writeback_is_sum :
+    assert property (p_writeback_is_sum)
+    else $error("corr: lane %0d write-back is not its own accumulator plus product", lane);
+  end
 
   // Readback: only while no window runs, legal index, fixed latency.
   property p_read_idle;

@@ -1,5 +1,7 @@
-// Binds the trigger checker to every trig instance.
-bind trig trig_chk u_trig_chk (
+// Binds the trigger checker to every trig instance, with the unit's channel count.
+bind trig trig_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_trig_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .soft_reset (soft_reset),

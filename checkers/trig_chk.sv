@@ -1,27 +1,30 @@
 // Bound checker of trig: fixed two-clock latency of the tagged stream, trigger only when
-// enabled, at most one trigger per arm, first-channel mask and baseline range invariants.
-module trig_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        soft_reset,
-    input logic        arm,
-    input logic [ 1:0] cfg_ch_en,
-    input logic        trig_enable,
-    input logic        sw_trig_req,
-    input logic        s_valid,
-    input logic [ 7:0] s_x0,
-    input logic [ 7:0] s_x1,
-    input logic [ 1:0] s_err,
-    input logic        m_valid,
-    input logic [ 7:0] m_x0,
-    input logic [ 7:0] m_x1,
-    input logic [ 1:0] m_err,
-    input logic        m_trig,
-    input logic [ 1:0] m_first,
-    input logic        trig_out,
-    input logic [15:0] base0,
-    input logic [15:0] base1,
-    input logic [ 1:0] active
+// enabled, at most one trigger per arm, first-channel mask and baseline range invariants, for
+// every channel (channels 1 and up packed in lanes on the *1 ports).
+module trig_chk #(
+    parameter int NUM_CHANNELS = 2
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           soft_reset,
+    input logic                           arm,
+    input logic [       NUM_CHANNELS-1:0] cfg_ch_en,
+    input logic                           trig_enable,
+    input logic                           sw_trig_req,
+    input logic                           s_valid,
+    input logic [                    7:0] s_x0,
+    input logic [ 8*(NUM_CHANNELS-1)-1:0] s_x1,
+    input logic [       NUM_CHANNELS-1:0] s_err,
+    input logic                           m_valid,
+    input logic [                    7:0] m_x0,
+    input logic [ 8*(NUM_CHANNELS-1)-1:0] m_x1,
+    input logic [       NUM_CHANNELS-1:0] m_err,
+    input logic                           m_trig,
+    input logic [       NUM_CHANNELS-1:0] m_first,
+    input logic                           trig_out,
+    input logic [                   15:0] base0,
+    input logic [16*(NUM_CHANNELS-1)-1:0] base1,
+    input logic [       NUM_CHANNELS-1:0] active
 );
 
   // Largest baseline: X = 127 * 256 in Q8.8; the baseline never leaves the range of X.
@@ -80,7 +83,7 @@ module trig_chk (
   else $error("trig: tagged sample differs from the input sample");
 
   property p_trig_with_valid;
-    @(posedge clk) disable iff (!rst_n) (m_trig || m_first != 2'b00) |-> m_valid && m_trig;
+    @(posedge clk) disable iff (!rst_n) (m_trig || m_first != '0) |-> m_valid && m_trig;
   endproperty
   a_trig_with_valid :
   assert property (p_trig_with_valid)
@@ -116,14 +119,14 @@ module trig_chk (
   property p_first_enabled;
     @(posedge clk) disable iff (!rst_n) tagged_trigger |-> (m_first & ~$past(
         cfg_ch_en, 2
-    )) == 2'b00;
+    )) == '0;
   endproperty
   a_first_enabled :
   assert property (p_first_enabled)
   else $error("trig: first-channel mask names a disabled channel");
 
   property p_trig_has_cause;
-    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> m_first != 2'b00 || $past(
+    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> m_first != '0 || $past(
         sw_trig_req, 2
     );
   endproperty
@@ -134,50 +137,54 @@ module trig_chk (
   // The mask names a crossing, not a level: the channel's detector was inactive before the
   // trigger sample's update (the clock before the tag) and active after it (on the tag).
   property p_first_is_rise;
-    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> ((m_first & ~active) == 2'b00) &&
+    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> ((m_first & ~active) == '0) &&
       ((m_first & $past(
         active
-    )) == 2'b00);
+    )) == '0);
   endproperty
   a_first_is_rise :
   assert property (p_first_is_rise)
   else $error("trig: first-channel mask names a channel that did not cross on this sample");
 
-  property p_base_range;
-    @(posedge clk) disable iff (!rst_n) $signed(
-        base0
-    ) <= BASE_MAX && $signed(
-        base1
-    ) <= BASE_MAX;
-  endproperty
-  a_base_range :
-  assert property (p_base_range)
-  else $error("trig: baseline outside the range of the samples");
+  // Every channel's baseline, lane c for channel c.
+  wire [16*NUM_CHANNELS-1:0] bases = {base1, base0};
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_channel
+    property p_base_range;
+      @(posedge clk) disable iff (!rst_n) $signed(
+          bases[16*ch+:16]
+      ) <= BASE_MAX;
+    endproperty
+    a_base_range :
+    assert property (p_base_range)
+    else $error("trig: baseline of channel %0d outside the range of the samples", ch);
+
+    // Cover point: a crossing trigger on this channel alone.
+    c_trig :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tagged_trigger && m_first == NUM_CHANNELS'(1 << ch));
+  end
 
   property p_soft_reset_clears;
     @(posedge clk) disable iff (!rst_n)
-      soft_reset |=> base0 == 16'd0 && base1 == 16'd0 && active == 2'b00;
+      soft_reset |=> base0 == 16'd0 && base1 == '0 && active == '0;
   endproperty
   a_soft_reset_clears :
   assert property (p_soft_reset_clears)
   else $error("trig: soft reset did not clear the baselines and detectors");
 
-  // Cover points: a crossing trigger per channel, both at once, a software trigger with no
+  // Cover points: a crossing trigger on every channel at once, a software trigger with no
   // crossing, and a crossing that is ignored because the trigger already fired.
-  c_trig_ch0 :
-  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == 2'b01);
-  c_trig_ch1 :
-  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == 2'b10);
   c_trig_both :
-  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == '1);
   c_trig_software :
-  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == 2'b00);
+  cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && m_first == '0);
   c_rise_after_fire :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_valid && !m_trig && trig_since_arm_reg && $past(
       trig_enable, 2
   ) && (active & ~$past(
       active, 1
-  )) != 2'b00);
+  )) != '0);
 
 endmodule

@@ -8,12 +8,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -Irtl rtl/sram_1p_1024x16.v rtl/capbuf.v formal/stubs/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv formal/capbuf_formal.sv --top capbuf_formal
+read_slang -Irtl rtl/sram_1p_1024x16.v rtl/sram_1p_1024xw.v rtl/capbuf.v formal/stubs/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv formal/capbuf_formal.sv --top capbuf_formal
 prep -top capbuf_formal
 
 [files]
 rtl/loran_delay_defs.vh rtl/loran_delay_defs.vh
 rtl/sram_1p_1024x16.v rtl/sram_1p_1024x16.v
+rtl/sram_1p_1024xw.v rtl/sram_1p_1024xw.v
 rtl/capbuf.v rtl/capbuf.v
 formal/stubs/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv formal/stubs/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
 formal/capbuf_formal.sv formal/capbuf_formal.sv

@@ -2,21 +2,24 @@
 // sample of a running window gets each lag written back exactly once, in order kk = 0..292,
 // on consecutive clocks, the first under 16 clocks after the strobe, all before the next
 // sample; each accumulator bank sees a read or a write on one clock, never both. The SRAM
-// macros are stubs with free read data, so the proof is about control only.
+// macros are stubs with free read data, so the proof is about control only. NUM_PAIRS sets
+// the unit's lane count (the sweep control is the same for every count).
 `include "loran_delay_defs.vh"
 
-module corr_formal (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        soft_reset,
-    input wire        abort,
-    input wire [10:0] cfg_window,
-    input wire        s_valid,
-    input wire [ 7:0] s_x0,
-    input wire [ 7:0] s_x1,
-    input wire        s_trig,
-    input wire        rd_req,
-    input wire [ 8:0] rd_index
+module corr_formal #(
+    parameter integer NUM_PAIRS = 1
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   soft_reset,
+    input wire                   abort,
+    input wire [           10:0] cfg_window,
+    input wire                   s_valid,
+    input wire [            7:0] s_x0,
+    input wire [8*NUM_PAIRS-1:0] s_x1,
+    input wire                   s_trig,
+    input wire                   rd_req,
+    input wire [            8:0] rd_index
 );
 
   localparam integer NUM_LAGS = `LD_NUM_LAGS;
@@ -29,20 +32,22 @@ module corr_formal (
   localparam integer READ_AT = 3;
   localparam integer WRITE_AT = 7;
 
-  wire        primed;
-  wire        busy;
-  wire        win_done;
-  wire        m_pk_valid;
-  wire [ 8:0] m_pk_index;
-  wire [25:0] m_pk_value;
-  wire        m_pk_first;
-  wire        m_pk_last;
-  wire        acc_wr_valid;
-  wire [ 8:0] acc_wr_index;
-  wire        rd_valid;
-  wire [25:0] rd_data;
+  wire                               primed;
+  wire                               busy;
+  wire                               win_done;
+  wire                               m_pk_valid;
+  wire [                        8:0] m_pk_index;
+  wire [`LD_ACC_WIDTH*NUM_PAIRS-1:0] m_pk_value;
+  wire                               m_pk_first;
+  wire                               m_pk_last;
+  wire                               acc_wr_valid;
+  wire [                        8:0] acc_wr_index;
+  wire                               rd_valid;
+  wire [`LD_ACC_WIDTH*NUM_PAIRS-1:0] rd_data;
 
-  corr dut (
+  corr #(
+      .NUM_PAIRS(NUM_PAIRS)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .soft_reset  (soft_reset),

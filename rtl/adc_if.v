@@ -1,24 +1,26 @@
-// Two-channel serial ADC interface: a free-running sample timebase that drives the shared
-// sclk and the start lines, two synchronized deserializers and the sample strobe.
-// One frame per SAMPLE_DIV clocks; a bad frame repeats the channel's previous sample.
+// Serial ADC interface for NUM_CHANNELS converters: a free-running sample timebase that drives
+// the shared sclk and the start lines, one synchronized deserializer per channel and the
+// sample strobe. One frame per SAMPLE_DIV clocks; a bad frame repeats the channel's sample.
+// Channels 1 and up share the *1 ports, packed from channel 1 in the low lane up.
 `include "loran_delay_defs.vh"
 
 module adc_if #(
-    parameter integer SAMPLE_DIV = `LD_SAMPLE_DIV,
-    parameter integer LEAD_BITS  = `LD_LEAD_BITS
+    parameter integer SAMPLE_DIV   = `LD_SAMPLE_DIV,
+    parameter integer LEAD_BITS    = `LD_LEAD_BITS,
+    parameter integer NUM_CHANNELS = 2
 ) (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       soft_reset,
-    output wire       m_adc_sclk,
-    output wire       m_adc0_start,
-    output wire       m_adc1_start,
-    input  wire       m_adc0_sdata,
-    input  wire       m_adc1_sdata,
-    output wire       sample_valid,
-    output wire [7:0] sample_x0,
-    output wire [7:0] sample_x1,
-    output wire [1:0] sample_err
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          soft_reset,
+    output wire                          m_adc_sclk,
+    output wire                          m_adc0_start,
+    output wire                          m_adc1_start,
+    input  wire                          m_adc0_sdata,
+    input  wire [      NUM_CHANNELS-2:0] m_adc1_sdata,
+    output wire                          sample_valid,
+    output wire [                   7:0] sample_x0,
+    output wire [8*(NUM_CHANNELS-1)-1:0] sample_x1,
+    output wire [      NUM_CHANNELS-1:0] sample_err
 );
 
   // Elaboration checks: the divide-by-4 sclk needs whole sclk periods per sample period, and
@@ -26,8 +28,14 @@ module adc_if #(
   localparam integer MIN_SAMPLE_DIV = 768;
   localparam integer MAX_LEAD_BITS = 16;
   localparam integer SCLK_DIV = 4;
+  // Two converters (loran_delay) or four (loran_delay4): the top-level plans exist for those.
+  localparam integer CHANNELS_TWO = 2;
+  localparam integer CHANNELS_FOUR = 4;
 
   generate
+    if (NUM_CHANNELS != CHANNELS_TWO && NUM_CHANNELS != CHANNELS_FOUR) begin : gen_bad_channels
+      adc_if_illegal_num_channels u_illegal_num_channels ();
+    end
     if ((SAMPLE_DIV % SCLK_DIV) != 0 || SAMPLE_DIV < MIN_SAMPLE_DIV) begin : gen_bad_sample_div
       adc_if_illegal_sample_div u_illegal_sample_div ();
     end
@@ -61,49 +69,55 @@ module adc_if #(
   localparam [PHASE_WIDTH-1:0] PHASE_SAMPLE = SAMPLE_PHASE[PHASE_WIDTH-1:0];
   localparam [1:0] SUBPHASE_TAKE = TAKE_SUBPHASE[1:0];
 
+  localparam integer SAMPLE_W = `LD_SAMPLE_BITS;
+  localparam integer LANES_W = SAMPLE_W * NUM_CHANNELS;
+
   // Timebase: touched by the hard reset only, so soft reset leaves the start period intact.
-  reg  [PHASE_WIDTH-1:0] phase_reg;
-  reg  [PHASE_WIDTH-1:0] phase_next;
+  reg  [ PHASE_WIDTH-1:0] phase_reg;
+  reg  [ PHASE_WIDTH-1:0] phase_next;
 
   // Registered ADC pins and sample strobe.
-  reg                    sclk_reg;
-  reg                    start_reg;
-  reg                    sample_valid_reg;
+  reg                     sclk_reg;
+  reg                     start_reg;
+  reg                     sample_valid_reg;
 
   // Deserializers: the 8 kept code bits (bits 11..4) and a flag for any nonzero leading bit.
-  reg  [            7:0] code0_reg;
-  reg  [            7:0] code0_next;
-  reg  [            7:0] code1_reg;
-  reg  [            7:0] code1_next;
-  reg                    lead_err0_reg;
-  reg                    lead_err0_next;
-  reg                    lead_err1_reg;
-  reg                    lead_err1_next;
+  // Channels 0 and 1 here, channels 2 and up in their generate blocks below.
+  reg  [             7:0] code0_reg;
+  reg  [             7:0] code1_reg;
+  reg                     lead_err0_reg;
+  reg                     lead_err1_reg;
 
-  // A soft reset while the frame is in flight spoils both channels of that frame.
-  reg                    cut_reg;
-  reg                    cut_next;
+  // A soft reset while the frame is in flight spoils every channel of that frame.
+  reg                     cut_reg;
+  reg                     cut_next;
 
   // Output samples; each also serves as the value repeated for a bad frame.
-  reg  [            7:0] sample_x0_reg;
-  reg  [            7:0] sample_x0_next;
-  reg  [            7:0] sample_x1_reg;
-  reg  [            7:0] sample_x1_next;
-  reg  [            1:0] sample_err_reg;
-  reg  [            1:0] sample_err_next;
+  reg  [             7:0] sample_x0_reg;
+  reg  [             7:0] sample_x1_reg;
+  reg  [NUM_CHANNELS-1:0] sample_err_reg;
+  reg  [NUM_CHANNELS-1:0] sample_err_next;
 
-  wire                   sdata0_sync;
-  wire                   sdata1_sync;
+  wire                    sdata0_sync;
+  wire                    sdata1_sync;
+
+  // Every channel's frame state as vectors over the channel index, lane c for channel c.
+  wire [NUM_CHANNELS-1:0] sdata_sync;
+  wire [     LANES_W-1:0] code_q;
+  wire [     LANES_W-1:0] code_next;
+  wire [NUM_CHANNELS-1:0] lead_err_q;
+  wire [NUM_CHANNELS-1:0] lead_err_next;
+  wire [     LANES_W-1:0] sample_q;
+  wire [     LANES_W-1:0] sample_next;
+  wire [NUM_CHANNELS-1:0] bad;
 
   // Phase decode.
-  wire                   at_frame_begin;
-  wire                   at_sample_phase;
-  wire                   in_frame;
-  wire                   take_bit;
-  wire                   take_lead_bit;
-  wire                   take_code_bit;
-  wire                   bad0;
-  wire                   bad1;
+  wire                    at_frame_begin;
+  wire                    at_sample_phase;
+  wire                    in_frame;
+  wire                    take_bit;
+  wire                    take_lead_bit;
+  wire                    take_code_bit;
 
   sync_2ff u_sync_sdata0 (
       .clk     (clk),
@@ -115,7 +129,7 @@ module adc_if #(
   sync_2ff u_sync_sdata1 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .async_in(m_adc1_sdata),
+      .async_in(m_adc1_sdata[0]),
       .sync_out(sdata1_sync)
   );
 
@@ -128,37 +142,72 @@ module adc_if #(
   assign take_lead_bit = take_bit && (phase_reg < PHASE_FIRST_CODE);
   assign take_code_bit = take_bit && (phase_reg >= PHASE_FIRST_CODE) &&
                          (phase_reg <= PHASE_LAST_KEPT);
-  assign bad0 = lead_err0_reg || cut_reg;
-  assign bad1 = lead_err1_reg || cut_reg;
+  assign bad = lead_err_q | {NUM_CHANNELS{cut_reg}};
 
   always @* begin
     phase_next = (phase_reg == PHASE_LAST) ? {PHASE_WIDTH{1'b0}} : phase_reg + 1'b1;
   end
 
-  // Frame state restarts with each start pulse. Code bits 3..0 are taken and dropped.
   always @* begin
-    code0_next     = take_code_bit ? {code0_reg[6:0], sdata0_sync} : code0_reg;
-    code1_next     = take_code_bit ? {code1_reg[6:0], sdata1_sync} : code1_reg;
-    lead_err0_next = !at_frame_begin && lead_err0_reg;
-    lead_err1_next = !at_frame_begin && lead_err1_reg;
-    if (take_lead_bit) begin
-      lead_err0_next = lead_err0_reg || sdata0_sync;
-      lead_err1_next = lead_err1_reg || sdata1_sync;
-    end
     cut_next = (!at_frame_begin && cut_reg) || (soft_reset && in_frame);
   end
 
-  // Offset-binary code to two's complement: invert the MSB of the kept bits.
   always @* begin
-    sample_x0_next  = sample_x0_reg;
-    sample_x1_next  = sample_x1_reg;
-    sample_err_next = sample_err_reg;
-    if (at_sample_phase) begin
-      sample_x0_next  = bad0 ? sample_x0_reg : {~code0_reg[7], code0_reg[6:0]};
-      sample_x1_next  = bad1 ? sample_x1_reg : {~code1_reg[7], code1_reg[6:0]};
-      sample_err_next = {bad1, bad0};
-    end
+    sample_err_next = at_sample_phase ? bad : sample_err_reg;
   end
+
+  assign sdata_sync[1:0] = {sdata1_sync, sdata0_sync};
+  assign code_q[15:0]    = {code1_reg, code0_reg};
+  assign lead_err_q[1:0] = {lead_err1_reg, lead_err0_reg};
+  assign sample_q[15:0]  = {sample_x1_reg, sample_x0_reg};
+
+  // One deserializer per channel. Frame state restarts with each start pulse; code bits 3..0
+  // are taken and dropped. Offset-binary code to two's complement: invert the MSB of the kept
+  // bits.
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : gen_channel
+      assign code_next[SAMPLE_W*ch+:SAMPLE_W] = take_code_bit ?
+          {code_q[SAMPLE_W*ch+:SAMPLE_W-1], sdata_sync[ch]} : code_q[SAMPLE_W*ch+:SAMPLE_W];
+      assign lead_err_next[ch] = take_lead_bit ? (lead_err_q[ch] || sdata_sync[ch]) :
+          (!at_frame_begin && lead_err_q[ch]);
+      assign sample_next[SAMPLE_W*ch+:SAMPLE_W] = (!at_sample_phase || bad[ch]) ?
+          sample_q[SAMPLE_W*ch+:SAMPLE_W] :
+          {~code_q[SAMPLE_W*ch+SAMPLE_W-1], code_q[SAMPLE_W*ch+:SAMPLE_W-1]};
+    end
+
+    // Channels 2 and up: their synchronizer and registers, with the resets of channel 1.
+    for (ch = CHANNELS_TWO; ch < NUM_CHANNELS; ch = ch + 1) begin : gen_extra_channel
+      reg [SAMPLE_W-1:0] code_reg;
+      reg                lead_err_reg;
+      reg [SAMPLE_W-1:0] sample_reg;
+
+      sync_2ff u_sync_sdata (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .async_in(m_adc1_sdata[ch-1]),
+          .sync_out(sdata_sync[ch])
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          lead_err_reg <= 1'b0;
+          sample_reg   <= {SAMPLE_W{1'b0}};
+        end else begin
+          lead_err_reg <= lead_err_next[ch];
+          sample_reg   <= sample_next[SAMPLE_W*ch+:SAMPLE_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        code_reg <= code_next[SAMPLE_W*ch+:SAMPLE_W];
+      end
+
+      assign code_q[SAMPLE_W*ch+:SAMPLE_W]   = code_reg;
+      assign lead_err_q[ch]                  = lead_err_reg;
+      assign sample_q[SAMPLE_W*ch+:SAMPLE_W] = sample_reg;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -171,25 +220,25 @@ module adc_if #(
       cut_reg          <= 1'b0;
       sample_x0_reg    <= 8'd0;
       sample_x1_reg    <= 8'd0;
-      sample_err_reg   <= 2'b00;
+      sample_err_reg   <= {NUM_CHANNELS{1'b0}};
     end else begin
       phase_reg        <= phase_next;
       sclk_reg         <= phase_reg[1];
       start_reg        <= (phase_reg < PHASE_START_END);
       sample_valid_reg <= at_sample_phase;
-      lead_err0_reg    <= lead_err0_next;
-      lead_err1_reg    <= lead_err1_next;
+      lead_err0_reg    <= lead_err_next[0];
+      lead_err1_reg    <= lead_err_next[1];
       cut_reg          <= cut_next;
-      sample_x0_reg    <= sample_x0_next;
-      sample_x1_reg    <= sample_x1_next;
+      sample_x0_reg    <= sample_next[7:0];
+      sample_x1_reg    <= sample_next[15:8];
       sample_err_reg   <= sample_err_next;
     end
   end
 
   // The kept code bits are fully reloaded by every frame before the strobe reads them.
   always @(posedge clk) begin
-    code0_reg <= code0_next;
-    code1_reg <= code1_next;
+    code0_reg <= code_next[7:0];
+    code1_reg <= code_next[15:8];
   end
 
   // sclk is high after edges of phase 2 and 3 mod 4: it rises mid-start and falls on phase 0
@@ -199,7 +248,7 @@ module adc_if #(
   assign m_adc1_start = start_reg;
   assign sample_valid = sample_valid_reg;
   assign sample_x0    = sample_x0_reg;
-  assign sample_x1    = sample_x1_reg;
+  assign sample_x1    = sample_q[LANES_W-1:SAMPLE_W];
   assign sample_err   = sample_err_reg;
 
 endmodule

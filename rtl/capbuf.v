@@ -1,44 +1,54 @@
-// Two-channel capture record: BUF_DEPTH pairs {x1, x0} in two 1024x16 SRAM macros (address
-// bit 10 selects the macro), written at a wrapping pointer from ARM until 2048 - PRETRIG
-// pairs from the trigger sample on are in, then read back by record index.
-// Readback: rd_valid and the pair follow rd_req by exactly 2 clocks.
+// Capture record of NUM_CHANNELS channels: BUF_DEPTH instants {x1, x0} (x1 holds channels 1
+// and up) in two 1024-word SRAM halves (address bit 10 selects the half), written at a
+// wrapping pointer from ARM until 2048 - PRETRIG instants from the trigger sample on are in,
+// then read back by record index. Readback: rd_valid and the word follow rd_req by 2 clocks.
 `include "loran_delay_defs.vh"
 
 module capbuf #(
-    parameter integer BUF_DEPTH = `LD_BUF_DEPTH
+    parameter integer BUF_DEPTH    = `LD_BUF_DEPTH,
+    parameter integer NUM_CHANNELS = 2
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        soft_reset,
-    input  wire        arm,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          soft_reset,
+    input  wire                          arm,
     // The port name is the specification's; Verilator only renames it in its C++ model.
     /* verilator lint_off SYMRSVDWORD */
-    input  wire        abort,
+    input  wire                          abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  wire [10:0] cfg_pretrig,
-    input  wire        s_valid,
-    input  wire [ 7:0] s_x0,
-    input  wire [ 7:0] s_x1,
-    input  wire        s_trig,
-    output wire        capturing,
-    output wire        rec_done,
-    output wire        rec_valid,
-    input  wire        rd_req,
-    input  wire [10:0] rd_index,
-    output wire        rd_valid,
-    output wire [ 7:0] rd_x0,
-    output wire [ 7:0] rd_x1
+    input  wire [                  10:0] cfg_pretrig,
+    input  wire                          s_valid,
+    input  wire [                   7:0] s_x0,
+    input  wire [8*(NUM_CHANNELS-1)-1:0] s_x1,
+    input  wire                          s_trig,
+    output wire                          capturing,
+    output wire                          rec_done,
+    output wire                          rec_valid,
+    input  wire                          rd_req,
+    input  wire [                  10:0] rd_index,
+    output wire                          rd_valid,
+    output wire [                   7:0] rd_x0,
+    output wire [8*(NUM_CHANNELS-1)-1:0] rd_x1
 );
 
-  // The address split over two 1024-word macros is built for exactly 2048 pairs.
+  // The address split over two 1024-word macros is built for exactly 2048 instants, and the
+  // halves exist 16 bits wide (two channels) and 32 bits wide (four).
+  localparam integer CHANNELS_TWO = 2;
+  localparam integer CHANNELS_FOUR = 4;
+
   generate
     if (BUF_DEPTH != `LD_BUF_DEPTH) begin : gen_bad_buf_depth
       capbuf_illegal_buf_depth u_illegal_buf_depth ();
+    end
+    if (NUM_CHANNELS != CHANNELS_TWO && NUM_CHANNELS != CHANNELS_FOUR) begin : gen_bad_channels
+      capbuf_illegal_num_channels u_illegal_num_channels ();
     end
   endgenerate
 
   localparam integer ADDR_WIDTH = 11;
   localparam integer MACRO_ADDR_WIDTH = 10;
+  localparam integer SAMPLE_W = `LD_SAMPLE_BITS;
+  localparam integer REC_W = SAMPLE_W * NUM_CHANNELS;
 
   // Capture control
   reg                   capturing_reg;
@@ -157,11 +167,13 @@ module capbuf #(
   wire                  mem_access = wr_en | rd_access;
   wire                  mem_req_lo = mem_access & ~mem_addr[ADDR_WIDTH-1];
   wire                  mem_req_hi = mem_access & mem_addr[ADDR_WIDTH-1];
-  wire [          15:0] mem_wdata = {s_x1, s_x0};
-  wire [          15:0] rdata_lo;
-  wire [          15:0] rdata_hi;
+  wire [     REC_W-1:0] mem_wdata = {s_x1, s_x0};
+  wire [     REC_W-1:0] rdata_lo;
+  wire [     REC_W-1:0] rdata_hi;
 
-  sram_1p_1024x16 u_ram_lo (
+  sram_1p_1024xw #(
+      .DATA_WIDTH(REC_W)
+  ) u_ram_lo (
       .clk  (clk),
       .req  (mem_req_lo),
       .we   (wr_en),
@@ -170,7 +182,9 @@ module capbuf #(
       .rdata(rdata_lo)
   );
 
-  sram_1p_1024x16 u_ram_hi (
+  sram_1p_1024xw #(
+      .DATA_WIDTH(REC_W)
+  ) u_ram_hi (
       .clk  (clk),
       .req  (mem_req_hi),
       .we   (wr_en),
@@ -179,7 +193,7 @@ module capbuf #(
       .rdata(rdata_hi)
   );
 
-  wire [15:0] rd_word = rd_bank_reg ? rdata_hi : rdata_lo;
+  wire [REC_W-1:0] rd_word = rd_bank_reg ? rdata_hi : rdata_lo;
 
   assign capturing = capturing_reg;
   // Likewise no record-complete event for a record the same pulse discards.
@@ -189,6 +203,6 @@ module capbuf #(
   assign rec_valid = rec_valid_reg & ~stop;
   assign rd_valid  = rd_valid_reg;
   assign rd_x0     = rd_word[7:0];
-  assign rd_x1     = rd_word[15:8];
+  assign rd_x1     = rd_word[REC_W-1:SAMPLE_W];
 
 endmodule

@@ -1,44 +1,50 @@
-// Real-time cross-correlator over lags -MAX_LAG..+MAX_LAG: sample history in a one-port SRAM,
-// one multiply-accumulate a clock into two accumulator SRAM banks split by lag parity, window
-// sequencing, the final sweep streamed to the peak finder, and readback of the result.
+// Real-time cross-correlator over lags -MAX_LAG..+MAX_LAG for NUM_PAIRS pairs (channel p against
+// channel 0): sample history in a one-port SRAM, one lag a clock through NUM_PAIRS multiply-
+// accumulate lanes in lockstep into two accumulator SRAM banks split by lag parity, window
+// sequencing, the final sweep streamed to the peak finders, and readback of the result.
 `include "loran_delay_defs.vh"
 
 module corr #(
     parameter integer MAX_LAG    = `LD_MAX_LAG,
     parameter integer HIST_DEPTH = `LD_HIST_DEPTH,
     parameter integer WINDOW_MAX = `LD_WINDOW_MAX,
-    parameter integer ACC_WIDTH  = `LD_ACC_WIDTH
+    parameter integer ACC_WIDTH  = `LD_ACC_WIDTH,
+    parameter integer NUM_PAIRS  = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 soft_reset,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           soft_reset,
     // The specified port name is also a C library symbol; Verilator only renames it.
     /* verilator lint_off SYMRSVDWORD */
-    input  wire                 abort,
+    input  wire                           abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  wire [         10:0] cfg_window,
-    input  wire                 s_valid,
-    input  wire [          7:0] s_x0,
-    input  wire [          7:0] s_x1,
-    input  wire                 s_trig,
-    output wire                 primed,
-    output wire                 busy,
-    output wire                 win_done,
-    output wire                 m_pk_valid,
-    output wire [          8:0] m_pk_index,
-    output wire [ACC_WIDTH-1:0] m_pk_value,
-    output wire                 m_pk_first,
-    output wire                 m_pk_last,
-    output wire                 acc_wr_valid,
-    output wire [          8:0] acc_wr_index,
-    input  wire                 rd_req,
-    input  wire [          8:0] rd_index,
-    output wire                 rd_valid,
-    output wire [ACC_WIDTH-1:0] rd_data
+    input  wire [                   10:0] cfg_window,
+    input  wire                           s_valid,
+    input  wire [                    7:0] s_x0,
+    input  wire [        8*NUM_PAIRS-1:0] s_x1,
+    input  wire                           s_trig,
+    output wire                           primed,
+    output wire                           busy,
+    output wire                           win_done,
+    output wire                           m_pk_valid,
+    output wire [                    8:0] m_pk_index,
+    output wire [ACC_WIDTH*NUM_PAIRS-1:0] m_pk_value,
+    output wire                           m_pk_first,
+    output wire                           m_pk_last,
+    output wire                           acc_wr_valid,
+    output wire [                    8:0] acc_wr_index,
+    input  wire                           rd_req,
+    input  wire [                    8:0] rd_index,
+    output wire                           rd_valid,
+    output wire [ACC_WIDTH*NUM_PAIRS-1:0] rd_data
 );
 
-  // The RAM plan (one 512x16 history, two 256x32 banks, 26-bit accumulators) is sized for
-  // these values only; anything else must fail the build rather than misbehave.
+  // The RAM plans (one pair: a 512x16 history and two 256x32 banks; three pairs: a 512x32
+  // history and two banks of 256x32 + 256x48; 26-bit accumulators) are sized for these values
+  // only; anything else must fail the build rather than misbehave.
+  localparam integer PAIRS_ONE = 1;
+  localparam integer PAIRS_THREE = 3;
+
   generate
     if (MAX_LAG != `LD_MAX_LAG) begin : gen_bad_max_lag
       corr_illegal_max_lag u_illegal ();
@@ -52,13 +58,22 @@ module corr #(
     if (ACC_WIDTH != `LD_ACC_WIDTH) begin : gen_bad_acc_width
       corr_illegal_acc_width u_illegal ();
     end
+    if (NUM_PAIRS != PAIRS_ONE && NUM_PAIRS != PAIRS_THREE) begin : gen_bad_num_pairs
+      corr_illegal_num_pairs u_illegal ();
+    end
   endgenerate
 
   localparam HIST_AW = 9;
   localparam LAG_W = 9;
   localparam BANK_AW = 8;
   localparam BANK_DW = 32;
+  localparam BANK_HI_DW = 48;
   localparam SAMPLE_W = `LD_SAMPLE_BITS;
+  // History word: the samples of one instant, x0 in the low lane. Lag word: one ACC_WIDTH lane
+  // per pair from bit 0 up, bits 31:0 in the 256x32 bank macro, bits 79:32 in its 256x48.
+  localparam HIST_W = SAMPLE_W * (NUM_PAIRS + 1);
+  localparam LANES_W = ACC_WIDTH * NUM_PAIRS;
+  localparam WORD_W = (NUM_PAIRS == PAIRS_ONE) ? BANK_DW : BANK_DW + BANK_HI_DW;
   localparam PRODUCT_W = 2 * SAMPLE_W;
   localparam SWEEP_W = 10;
   localparam PRIME_W = 9;
@@ -184,8 +199,8 @@ module corr #(
   reg                hist_we_next;
   reg  [HIST_AW-1:0] hist_addr_reg;
   reg  [HIST_AW-1:0] hist_addr_next;
-  reg  [       15:0] hist_wdata_reg;
-  wire [       15:0] hist_rdata;
+  reg  [ HIST_W-1:0] hist_wdata_reg;
+  wire [ HIST_W-1:0] hist_rdata;
 
   always @* begin
     seq_state_next = seq_state_reg;
@@ -255,14 +270,27 @@ module corr #(
     if (s_valid) hist_wdata_reg <= {s_x1, s_x0};
   end
 
-  sram_1p_512x16 u_hist (
-      .clk  (clk),
-      .req  (hist_req_reg),
-      .we   (hist_we_reg),
-      .addr (hist_addr_reg),
-      .wdata(hist_wdata_reg),
-      .rdata(hist_rdata)
-  );
+  generate
+    if (NUM_PAIRS == PAIRS_ONE) begin : gen_hist_512x16
+      sram_1p_512x16 u_hist (
+          .clk  (clk),
+          .req  (hist_req_reg),
+          .we   (hist_we_reg),
+          .addr (hist_addr_reg),
+          .wdata(hist_wdata_reg),
+          .rdata(hist_rdata)
+      );
+    end else begin : gen_hist_512x32
+      sram_1p_512x32 u_hist (
+          .clk  (clk),
+          .req  (hist_req_reg),
+          .we   (hist_we_reg),
+          .addr (hist_addr_reg),
+          .wdata(hist_wdata_reg),
+          .rdata(hist_rdata)
+      );
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------
   // Multiply-accumulate pipeline, one lag a clock. Stages of lag kk, with their clock counted
@@ -273,7 +301,8 @@ module corr #(
   //   D  6 + kk  product and accumulator registered -> sum_reg
   //   E  7 + kk  write-back of kk from sum_reg (and to peak in the last sweep)
   // The bank read of kk (B) and the write-back of kk - 3 (E) share a clock; 3 is odd, so
-  // they always fall in different banks.
+  // they always fall in different banks. Every pair's lane runs these stages on one clock:
+  // lane 0 in the registers below, lanes 1 and up in their generate blocks.
   reg x0_load_reg;
   reg signed [SAMPLE_W-1:0] x0_reg;
   reg signed [SAMPLE_W-1:0] x1_reg;
@@ -295,11 +324,21 @@ module corr #(
 
   wire [BANK_DW-1:0] even_rdata;
   wire [BANK_DW-1:0] odd_rdata;
-  wire [ACC_WIDTH-1:0] bank_rdata;
-  wire [ACC_WIDTH-1:0] product_ext;
+  wire [WORD_W-1:0] even_word;
+  wire [WORD_W-1:0] odd_word;
+  wire [LANES_W-1:0] bank_rdata;
 
-  assign bank_rdata  = c_lag_reg[0] ? odd_rdata[ACC_WIDTH-1:0] : even_rdata[ACC_WIDTH-1:0];
-  assign product_ext = {{(ACC_WIDTH - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg};
+  // Every lane's stage registers and next values as vectors over the lane index.
+  wire [SAMPLE_W*NUM_PAIRS-1:0] x_lanes;
+  wire [SAMPLE_W*NUM_PAIRS-1:0] x_next;
+  wire [PRODUCT_W*NUM_PAIRS-1:0] product_lanes;
+  wire [PRODUCT_W*NUM_PAIRS-1:0] product_next;
+  wire [LANES_W-1:0] acc_lanes;
+  wire [LANES_W-1:0] acc_next;
+  wire [LANES_W-1:0] sum_lanes;
+  wire [LANES_W-1:0] sum_next;
+
+  assign bank_rdata = c_lag_reg[0] ? odd_word[LANES_W-1:0] : even_word[LANES_W-1:0];
 
   wire pk_valid_next = d_valid_reg & sweep_last_reg & ~kill;
 
@@ -339,17 +378,60 @@ module corr #(
 
   // Pure datapath: no reset. Sweep 0 adds to zero instead of the bank word, so nothing uses a
   // word before this window wrote it.
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_PAIRS; lane = lane + 1) begin : gen_lane
+      wire signed [SAMPLE_W-1:0] x_lane = x_lanes[SAMPLE_W*lane+:SAMPLE_W];
+      wire [PRODUCT_W-1:0] product = product_lanes[PRODUCT_W*lane+:PRODUCT_W];
+      wire [ACC_WIDTH-1:0] product_ext = {
+        {(ACC_WIDTH - PRODUCT_W) {product[PRODUCT_W-1]}}, product
+      };
+
+      assign x_next[SAMPLE_W*lane+:SAMPLE_W] = hist_rdata[SAMPLE_W*(lane+1)+:SAMPLE_W];
+      assign product_next[PRODUCT_W*lane+:PRODUCT_W] = x0_reg * x_lane;
+      assign acc_next[ACC_WIDTH*lane+:ACC_WIDTH] = sweep_first_reg ? {ACC_WIDTH{1'b0}} :
+          bank_rdata[ACC_WIDTH*lane+:ACC_WIDTH];
+      assign sum_next[ACC_WIDTH*lane+:ACC_WIDTH] = acc_lanes[ACC_WIDTH*lane+:ACC_WIDTH] +
+          product_ext;
+    end
+
+    for (lane = 1; lane < NUM_PAIRS; lane = lane + 1) begin : gen_extra_lane
+      reg [ SAMPLE_W-1:0] x_reg;
+      reg [PRODUCT_W-1:0] product_lane_reg;
+      reg [ACC_WIDTH-1:0] acc_lane_reg;
+      reg [ACC_WIDTH-1:0] sum_lane_reg;
+
+      always @(posedge clk) begin
+        x_reg            <= x_next[SAMPLE_W*lane+:SAMPLE_W];
+        product_lane_reg <= product_next[PRODUCT_W*lane+:PRODUCT_W];
+        acc_lane_reg     <= acc_next[ACC_WIDTH*lane+:ACC_WIDTH];
+        sum_lane_reg     <= sum_next[ACC_WIDTH*lane+:ACC_WIDTH];
+      end
+
+      assign x_lanes[SAMPLE_W*lane+:SAMPLE_W]         = x_reg;
+      assign product_lanes[PRODUCT_W*lane+:PRODUCT_W] = product_lane_reg;
+      assign acc_lanes[ACC_WIDTH*lane+:ACC_WIDTH]     = acc_lane_reg;
+      assign sum_lanes[ACC_WIDTH*lane+:ACC_WIDTH]     = sum_lane_reg;
+    end
+  endgenerate
+
+  assign x_lanes[SAMPLE_W-1:0]        = x1_reg;
+  assign product_lanes[PRODUCT_W-1:0] = product_reg;
+  assign acc_lanes[ACC_WIDTH-1:0]     = acc_reg;
+  assign sum_lanes[ACC_WIDTH-1:0]     = sum_reg;
+
   always @(posedge clk) begin
     if (x0_load_reg) x0_reg <= hist_rdata[SAMPLE_W-1:0];
-    x1_reg      <= hist_rdata[2*SAMPLE_W-1:SAMPLE_W];
-    product_reg <= x0_reg * x1_reg;
-    acc_reg     <= sweep_first_reg ? {ACC_WIDTH{1'b0}} : bank_rdata;
-    sum_reg     <= acc_reg + product_ext;
+    x1_reg      <= x_next[SAMPLE_W-1:0];
+    product_reg <= product_next[PRODUCT_W-1:0];
+    acc_reg     <= acc_next[ACC_WIDTH-1:0];
+    sum_reg     <= sum_next[ACC_WIDTH-1:0];
   end
 
   // ---------------------------------------------------------------------------------------
   // Accumulator banks: lag kk at address kk/2 of the bank kk selects by its parity. Readback
-  // is only asked for while no window runs, so it has both ports to itself.
+  // is only asked for while no window runs, so it has both ports to itself. With three pairs
+  // a bank is two macros side by side on the same request, address and write enable.
   wire               even_rd = b_valid_reg & ~sweep_first_reg & ~b_lag_reg[0];
   wire               odd_rd = b_valid_reg & ~sweep_first_reg & b_lag_reg[0];
   wire               even_wr = e_valid_reg & ~e_lag_reg[0];
@@ -358,32 +440,67 @@ module corr #(
   wire               odd_rb = rd_req & rd_index[0];
   wire [BANK_AW-1:0] rd_addr = rd_req ? rd_index[LAG_W-1:1] : b_lag_reg[LAG_W-1:1];
   wire [BANK_AW-1:0] wr_addr = e_lag_reg[LAG_W-1:1];
-  wire [BANK_DW-1:0] acc_wdata = {{(BANK_DW - ACC_WIDTH) {1'b0}}, sum_reg};
+  wire [ WORD_W-1:0] acc_wdata = {{(WORD_W - LANES_W) {1'b0}}, sum_lanes};
+  wire               even_req = even_rd | even_wr | even_rb;
+  wire               odd_req = odd_rd | odd_wr | odd_rb;
+  wire [BANK_AW-1:0] even_addr = even_wr ? wr_addr : rd_addr;
+  wire [BANK_AW-1:0] odd_addr = odd_wr ? wr_addr : rd_addr;
 
   sram_1p_256x32 u_acc_even (
       .clk  (clk),
-      .req  (even_rd | even_wr | even_rb),
+      .req  (even_req),
       .we   (even_wr),
-      .addr (even_wr ? wr_addr : rd_addr),
-      .wdata(acc_wdata),
+      .addr (even_addr),
+      .wdata(acc_wdata[BANK_DW-1:0]),
       .rdata(even_rdata)
   );
 
   sram_1p_256x32 u_acc_odd (
       .clk  (clk),
-      .req  (odd_rd | odd_wr | odd_rb),
+      .req  (odd_req),
       .we   (odd_wr),
-      .addr (odd_wr ? wr_addr : rd_addr),
-      .wdata(acc_wdata),
+      .addr (odd_addr),
+      .wdata(acc_wdata[BANK_DW-1:0]),
       .rdata(odd_rdata)
   );
 
+  generate
+    if (NUM_PAIRS == PAIRS_ONE) begin : gen_bank_32
+      assign even_word = even_rdata;
+      assign odd_word  = odd_rdata;
+    end else begin : gen_bank_80
+      wire [BANK_HI_DW-1:0] even_hi_rdata;
+      wire [BANK_HI_DW-1:0] odd_hi_rdata;
+
+      sram_1p_256x48 u_acc_even_hi (
+          .clk  (clk),
+          .req  (even_req),
+          .we   (even_wr),
+          .addr (even_addr),
+          .wdata(acc_wdata[WORD_W-1:BANK_DW]),
+          .rdata(even_hi_rdata)
+      );
+
+      sram_1p_256x48 u_acc_odd_hi (
+          .clk  (clk),
+          .req  (odd_req),
+          .we   (odd_wr),
+          .addr (odd_addr),
+          .wdata(acc_wdata[WORD_W-1:BANK_DW]),
+          .rdata(odd_hi_rdata)
+      );
+
+      assign even_word = {even_hi_rdata, even_rdata};
+      assign odd_word  = {odd_hi_rdata, odd_rdata};
+    end
+  endgenerate
+
   // Readback: the bank answers the clock after the request, its word is registered a clock
   // later (rd_valid two clocks after rd_req).
-  reg                 rd_pending_reg;
-  reg                 rd_bank_reg;
-  reg                 rd_valid_reg;
-  reg [ACC_WIDTH-1:0] rd_data_reg;
+  reg               rd_pending_reg;
+  reg               rd_bank_reg;
+  reg               rd_valid_reg;
+  reg [LANES_W-1:0] rd_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -398,14 +515,13 @@ module corr #(
   end
 
   always @(posedge clk) begin
-    if (rd_pending_reg)
-      rd_data_reg <= rd_bank_reg ? odd_rdata[ACC_WIDTH-1:0] : even_rdata[ACC_WIDTH-1:0];
+    if (rd_pending_reg) rd_data_reg <= rd_bank_reg ? odd_word[LANES_W-1:0] : even_word[LANES_W-1:0];
   end
 
   // The words' upper bits are written as zero and never used; cfg_window bit 10 only ever
   // says W = 1024, which the 10-bit last-sweep index already covers.
   wire unused_bits = &{
-    1'b0, even_rdata[BANK_DW-1:ACC_WIDTH], odd_rdata[BANK_DW-1:ACC_WIDTH], cfg_window[10]
+    1'b0, even_word[WORD_W-1:LANES_W], odd_word[WORD_W-1:LANES_W], cfg_window[10]
   };
 
   // An abort or soft reset also masks the final-sweep stream and win_done on its own clock;
@@ -416,7 +532,7 @@ module corr #(
   assign win_done     = win_done_reg & ~kill;
   assign m_pk_valid   = pk_valid_reg & ~kill;
   assign m_pk_index   = e_lag_reg;
-  assign m_pk_value   = sum_reg;
+  assign m_pk_value   = sum_lanes;
   assign m_pk_first   = pk_first_reg & ~kill;
   assign m_pk_last    = pk_last_reg & ~kill;
   assign acc_wr_valid = e_valid_reg;

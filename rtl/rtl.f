@@ -4,6 +4,7 @@ rtl/sync_2ff.v
 rtl/sram_1p_512x16.v
 rtl/sram_1p_256x32.v
 rtl/sram_1p_1024x16.v
+rtl/sram_1p_1024xw.v
 rtl/adc_if.v
 rtl/trig.v
 rtl/capbuf.v

@@ -1,15 +1,17 @@
-// Unit bench for adc_if: two behavioural converters on the sdata pins; sclk, start and the
-// strobe checked on every clock against the timebase of the specification, samples and error
-// bits against the codes and leading bits played, across soft and hard resets.
+// Unit bench for adc_if: one behavioural converter per channel on the sdata pins; sclk, start
+// and the strobe checked on every clock against the timebase of the specification, samples
+// and error bits against the codes and leading bits played, across soft and hard resets.
 `include "loran_delay_defs.vh"
 
 module tb_adc_if #(
-    parameter int LEAD_BITS  = `LD_LEAD_BITS,
-    parameter int SAMPLE_DIV = `LD_SAMPLE_DIV
+    parameter int LEAD_BITS    = `LD_LEAD_BITS,
+    parameter int SAMPLE_DIV   = `LD_SAMPLE_DIV,
+    parameter int NUM_CHANNELS = 2
 );
 
   localparam int SAMPLE_PHASE = `LD_SAMPLE_PHASE_BASE + 4 * LEAD_BITS;
   localparam int START_CLOCKS = `LD_START_CLOCKS;
+  localparam int START_SEEN_PHASE = 2;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int FAIL_PRINT_MAX = 20;
   localparam logic [15:0] LEAD_MASK = 16'((32'd1 << LEAD_BITS) - 1);
@@ -20,18 +22,18 @@ module tb_adc_if #(
   wire sclk;
   wire start0;
   wire start1;
-  wire sdata0;
-  wire sdata1;
+  wire [NUM_CHANNELS-1:0] sdata;
   wire sample_valid;
   wire [7:0] sample_x0;
-  wire [7:0] sample_x1;
-  wire [1:0] sample_err;
+  wire [8*(NUM_CHANNELS-1)-1:0] sample_x1;
+  wire [NUM_CHANNELS-1:0] sample_err;
 
   always #10 clk = ~clk;
 
   adc_if #(
-      .SAMPLE_DIV(SAMPLE_DIV),
-      .LEAD_BITS (LEAD_BITS)
+      .SAMPLE_DIV  (SAMPLE_DIV),
+      .LEAD_BITS   (LEAD_BITS),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -39,38 +41,47 @@ module tb_adc_if #(
       .m_adc_sclk  (sclk),
       .m_adc0_start(start0),
       .m_adc1_start(start1),
-      .m_adc0_sdata(sdata0),
-      .m_adc1_sdata(sdata1),
+      .m_adc0_sdata(sdata[0]),
+      .m_adc1_sdata(sdata[NUM_CHANNELS-1:1]),
       .sample_valid(sample_valid),
       .sample_x0   (sample_x0),
       .sample_x1   (sample_x1),
       .sample_err  (sample_err)
   );
 
-  adc_serial_model #(
-      .LEAD_BITS(LEAD_BITS)
-  ) adc0 (
-      .sclk (sclk),
-      .start(start0),
-      .sdata(sdata0)
-  );
-
-  adc_serial_model #(
-      .LEAD_BITS(LEAD_BITS)
-  ) adc1 (
-      .sclk (sclk),
-      .start(start1),
-      .sdata(sdata1)
-  );
-
   // ---------------------------------------------------------------------------------------
-  // Expected-value bookkeeping for the current hard-reset epoch
-  logic [11:0] codes0[$];
-  logic [11:0] codes1[$];
-  logic [15:0] lead0[int];
-  logic [15:0] lead1[int];
+  // Expected-value bookkeeping for the current hard-reset epoch, per channel
+  logic [11:0] codes[NUM_CHANNELS][$];
+  logic [15:0] lead[NUM_CHANNELS][int];
   bit soft_bad[int];
-  logic [7:0] prev_sample[2];
+  logic [7:0] prev_sample[NUM_CHANNELS];
+  int unsigned frame_count[NUM_CHANNELS];
+  // The converters follow these: a new epoch reloads every waveform, a new plan of leading
+  // bits or access time is copied into every converter.
+  int epoch_version = 0;
+  int lead_version = 0;
+  int unsigned tdo_ns = 15;
+
+  // Converter c on sdata bit c; channel 0 starts on m_adc0_start, the others on m_adc1_start.
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_adc
+    adc_serial_model #(
+        .LEAD_BITS(LEAD_BITS)
+    ) adc (
+        .sclk (sclk),
+        .start(ch == 0 ? start0 : start1),
+        .sdata(sdata[ch])
+    );
+    int loaded_epoch = 0;
+    always @(epoch_version or lead_version) begin
+      if (loaded_epoch != epoch_version) begin
+        adc.load(codes[ch]);
+        loaded_epoch = epoch_version;
+      end
+      foreach (lead[ch][frame]) adc.force_lead(frame, lead[ch][frame]);
+    end
+    always @(tdo_ns) adc.tdo_ns = tdo_ns;
+    always @(adc.frame_count) frame_count[ch] = adc.frame_count;
+  end
 
   int unsigned cycle = 0;
   int unsigned edge_count = 0;  // edges with rst_n high since the last reset edge
@@ -134,39 +145,33 @@ module tb_adc_if #(
   end
 
   task automatic check_sample(input int period);
-    logic [11:0] code[2];
-    logic [15:0] lead[2];
-    logic [7:0] exp_x[2];
-    logic [1:0] exp_err;
-    logic [7:0] got_x[2];
-    got_x[0] = sample_x0;
-    got_x[1] = sample_x1;
-    code[0]  = (period < codes0.size()) ? codes0[period] : 12'h800;
-    code[1]  = (period < codes1.size()) ? codes1[period] : 12'h800;
-    lead[0]  = lead0.exists(period) ? (lead0[period] & LEAD_MASK) : 16'h0000;
-    lead[1]  = lead1.exists(period) ? (lead1[period] & LEAD_MASK) : 16'h0000;
-    for (int ch = 0; ch < 2; ch++) begin
-      exp_err[ch] = (lead[ch] != 16'h0000) || soft_bad.exists(period);
-      exp_x[ch] = exp_err[ch] ? prev_sample[ch] : to_sample(code[ch]);
-      prev_sample[ch] = exp_x[ch];
+    logic [11:0] code;
+    logic [15:0] lead_bits;
+    logic [7:0] exp_x;
+    logic [7:0] got_x;
+    logic [NUM_CHANNELS-1:0] exp_err;
+    string text;
+    text = "";
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      code = (period < codes[ch].size()) ? codes[ch][period] : 12'h800;
+      lead_bits = lead[ch].exists(period) ? (lead[ch][period] & LEAD_MASK) : 16'h0000;
+      exp_err[ch] = (lead_bits != 16'h0000) || soft_bad.exists(period);
+      exp_x = exp_err[ch] ? prev_sample[ch] : to_sample(code);
+      got_x = (ch == 0) ? sample_x0 : sample_x1[8*(ch-1)+:8];
+      prev_sample[ch] = exp_x;
+      if (got_x !== exp_x)
+        text = {
+          text,
+          $sformatf(
+              " x%0d %02h, expected %02h (code %03h lead %h);", ch, got_x, exp_x, code, lead_bits
+          )
+        };
     end
     if (soft_bad.exists(period)) soft_bad_count++;
-    if (exp_err != 2'b00) err_strobe_count++;
-    if (got_x[0] !== exp_x[0] || got_x[1] !== exp_x[1] || sample_err !== exp_err)
-      fail($sformatf(
-           "sample %0d: expected x0 %02h x1 %02h err %b (codes %03h %03h lead %h %h), got %02h %02h %b",
-           period,
-           exp_x[0],
-           exp_x[1],
-           exp_err,
-           code[0],
-           code[1],
-           lead[0],
-           lead[1],
-           got_x[0],
-           got_x[1],
-           sample_err
-           ));
+    if (exp_err != '0) err_strobe_count++;
+    if (sample_err !== exp_err)
+      text = {text, $sformatf(" err %b, expected %b", sample_err, exp_err)};
+    if (text != "") fail($sformatf("sample %0d:%s", period, text));
   endtask
 
   // Outputs seen in the cycle after each edge, against the registered functions of its phase.
@@ -253,33 +258,37 @@ module tb_adc_if #(
     wave.push_back(i < special.size() ? special[(i+salt)%special.size()] : 12'($urandom));
   endfunction
 
+  // Channel c's waveform starts at salt 3c of the special codes.
   task automatic start_epoch(input int length);
     logic [11:0] wave[$];
-    make_wave(wave, length, 0);
-    codes0 = wave;
-    make_wave(wave, length, 3);
-    codes1 = wave;
-    adc0.load(codes0);
-    adc1.load(codes1);
-    lead0.delete();
-    lead1.delete();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      make_wave(wave, length, 3 * ch);
+      codes[ch] = wave;
+      lead[ch].delete();
+      prev_sample[ch] = 8'h00;
+    end
+    epoch_version++;
     soft_bad.delete();
-    prev_sample[0]  = 8'h00;
-    prev_sample[1]  = 8'h00;
     last_rise_edge  = -1;
     soft_since_rise = 1'b0;
     starts_in_epoch = 0;
   endtask
 
-  // Every start pulse must have begun exactly one converter frame.
+  // Every start pulse must have begun exactly one converter frame; a converter takes the start
+  // on the first sclk rise of the pulse (phase 2), so a pulse of phases 0 and 1 has not yet.
   task automatic check_frame_counts();
-    if (adc0.frame_count != starts_in_epoch || adc1.frame_count != starts_in_epoch)
-      fail($sformatf(
-           "converters saw %0d and %0d frames for %0d start pulses",
-           adc0.frame_count,
-           adc1.frame_count,
-           starts_in_epoch
-           ));
+    int begun;
+    begun = starts_in_epoch;
+    if (last_phase >= 0 && last_phase < START_SEEN_PHASE) begun--;
+    foreach (frame_count[ch])
+      if (frame_count[ch] != begun)
+        fail($sformatf(
+             "converter %0d saw %0d frames for %0d start pulses (phase %0d)",
+             ch,
+             frame_count[ch],
+             begun,
+             last_phase
+             ));
   endtask
 
   // Hold rst_n low for the given clocks; the new epoch's waveform is loaded at release.
@@ -309,13 +318,18 @@ module tb_adc_if #(
     soft_reset = 1'b0;
   endtask
 
-  task automatic set_tdo(input int unsigned tdo_ns);
-    adc0.tdo_ns = tdo_ns;
-    adc1.tdo_ns = tdo_ns;
+  task automatic set_tdo(input int unsigned access_ns);
+    tdo_ns = access_ns;
+  endtask
+
+  task automatic force_lead(input int ch, input int frame, input logic [15:0] pattern);
+    lead[ch][frame] = pattern;
+    lead_version++;
   endtask
 
   // Leading-bit faults on frames first..last: every single-bit position, random patterns and
-  // all ones, on channel 0, channel 1 or both.
+  // all ones, on channel 0, channel 1 or both; with more channels, channels 2 and up also
+  // take a single-bit pattern on a random choice of frames, alone or with the first two.
   task automatic plan_lead_errors(input int first, input int last);
     int position = 0;
     for (int frame = first; frame <= last; frame++) begin
@@ -331,15 +345,14 @@ module tb_adc_if #(
       endcase
       pattern = pattern & LEAD_MASK;
       if (pattern == 16'h0000) pattern = 16'h0001;
-      if (pick < 2 || pick == 4) begin
-        adc0.force_lead(frame, pattern);
-        lead0[frame] = pattern;
-      end
+      if (pick < 2 || pick == 4) force_lead(0, frame, pattern);
       if (pick == 2 || pick == 3 || pick == 4) begin
         // Channel 1 takes a single-bit pattern at a random position.
-        lead1[frame] = 16'(1 << ($urandom_range(0, LEAD_BITS - 1)));
-        adc1.force_lead(frame, lead1[frame]);
+        force_lead(1, frame, 16'(1 << ($urandom_range(0, LEAD_BITS - 1))));
       end
+      for (int ch = 2; ch < NUM_CHANNELS; ch++)
+      if ($urandom_range(0, 2) == 0)
+        force_lead(ch, frame, 16'(1 << ($urandom_range(0, LEAD_BITS - 1))));
     end
   endtask
 
@@ -408,19 +421,11 @@ module tb_adc_if #(
       hard_reset(int'($urandom_range(1, 40)), 400);
       if (i % 2 == 1) begin
         case (i % 3)
-          0: begin
-            adc0.force_lead(0, 16'h0001);
-            lead0[0] = 16'h0001;
-          end
-          1: begin
-            adc1.force_lead(0, LEAD_MASK);
-            lead1[0] = LEAD_MASK;
-          end
+          0: force_lead(0, 0, 16'h0001);
+          1: force_lead(NUM_CHANNELS - 1, 0, LEAD_MASK);
           default: begin
-            adc0.force_lead(0, 16'(1 << (LEAD_BITS - 1)));
-            lead0[0] = 16'(1 << (LEAD_BITS - 1));
-            adc1.force_lead(0, 16'h0001);
-            lead1[0] = 16'h0001;
+            force_lead(0, 0, 16'(1 << (LEAD_BITS - 1)));
+            force_lead(1, 0, 16'h0001);
           end
         endcase
       end
@@ -432,8 +437,8 @@ module tb_adc_if #(
   initial begin
     string test_case;
     if (!$value$plusargs("case=%s", test_case)) test_case = "basic";
-    $display("tb_adc_if: case %s, LEAD_BITS %0d, SAMPLE_PHASE %0d", test_case, LEAD_BITS,
-             SAMPLE_PHASE);
+    $display("tb_adc_if: case %s, LEAD_BITS %0d, SAMPLE_PHASE %0d, NUM_CHANNELS %0d", test_case,
+             LEAD_BITS, SAMPLE_PHASE, NUM_CHANNELS);
     if (test_case == "basic" || test_case == "all") run_basic();
     if (test_case == "errors" || test_case == "all") run_errors();
     check_frame_counts();

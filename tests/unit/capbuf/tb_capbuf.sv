@@ -1,11 +1,16 @@
 // Unit bench for capbuf: a model of the record (a0 at address 0, start fixed at the trigger,
-// 2048 - PRETRIG post-trigger pairs) checked by reading every record index back, with
-// PRETRIG 0, 2047 and random, early and late triggers, abort, soft reset and re-arm, and
-// ABORT or soft-reset pulses on the clock of a sample and on the clocks after the last one.
+// 2048 - PRETRIG post-trigger instants of NUM_CHANNELS samples) checked by reading every
+// record index back, with PRETRIG 0, 2047 and random, early and late triggers, abort, soft
+// reset and re-arm, and ABORT or soft-reset pulses on the clock of a sample and after the last.
 `timescale 1ns / 1ps
 `include "loran_delay_defs.vh"
 
-module tb_capbuf;
+module tb_capbuf #(
+    parameter int NUM_CHANNELS = 2
+);
+
+  localparam int WORD = 8 * NUM_CHANNELS;  // one instant: {x(N-1), .., x1, x0}
+  localparam int X1_BITS = WORD - 8;
 
   localparam int CLK_PERIOD = 20;
   localparam int DEPTH = `LD_BUF_DEPTH;
@@ -14,28 +19,30 @@ module tb_capbuf;
   localparam int READ_LATENCY_MAX = 3;
   localparam int WATCHDOG_CYCLES = 40_000_000;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  logic        soft_reset;
-  logic        arm;
-  logic        abort;
-  logic [10:0] cfg_pretrig;
-  logic        s_valid;
-  logic [ 7:0] s_x0;
-  logic [ 7:0] s_x1;
-  logic        s_trig;
-  wire         capturing;
-  wire         rec_done;
-  wire         rec_valid;
-  logic        rd_req;
-  logic [10:0] rd_index;
-  wire         rd_valid;
-  wire  [ 7:0] rd_x0;
-  wire  [ 7:0] rd_x1;
+  logic               clk = 1'b0;
+  logic               rst_n;
+  logic               soft_reset;
+  logic               arm;
+  logic               abort;
+  logic [       10:0] cfg_pretrig;
+  logic               s_valid;
+  logic [        7:0] s_x0;
+  logic [X1_BITS-1:0] s_x1;
+  logic               s_trig;
+  wire                capturing;
+  wire                rec_done;
+  wire                rec_valid;
+  logic               rd_req;
+  logic [       10:0] rd_index;
+  wire                rd_valid;
+  wire  [        7:0] rd_x0;
+  wire  [X1_BITS-1:0] rd_x1;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  capbuf u_dut (
+  capbuf #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .soft_reset (soft_reset),
@@ -59,7 +66,7 @@ module tb_capbuf;
   // ---------------------------------------------------------------------------------------
   // Record model: every pair written since ARM in order, the write count of the trigger
   // sample, and the post-trigger count. Record index i is written pair kT - PRETRIG + i.
-  logic [15:0] written_q[$];
+  logic [WORD-1:0] written_q[$];
   int written_count = 0;
   bit model_capturing;
   bit model_rec_valid;
@@ -93,7 +100,7 @@ module tb_capbuf;
   bit sync_done_seen = 1'b0;  // that sample completed the record before the pulse
 
   // What every SRAM address holds: the last pair the model wrote there, where known.
-  logic [15:0] mem_model[DEPTH];
+  logic [WORD-1:0] mem_model[DEPTH];
   bit mem_known[DEPTH];
   int model_start = 0;  // record start address, fixed on the trigger sample
 
@@ -178,7 +185,7 @@ module tb_capbuf;
       sync_now = sync_op != OP_NONE && model_capturing && written_q.size() == sync_k;
       s_valid = 1'b1;
       s_x0 = 8'($urandom);
-      s_x1 = 8'($urandom);
+      s_x1 = X1_BITS'($urandom);
       s_trig = model_capturing && !model_triggered && (written_q.size() == trig_at_k);
       if (sync_now && sync_delay == 0) begin
         // Not written: make the pair differ from what its address holds, so a write shows.
@@ -214,7 +221,7 @@ module tb_capbuf;
       s_valid = 1'b0;
       s_trig = 1'b0;
       s_x0 = 8'($urandom);
-      s_x1 = 8'($urandom);
+      s_x1 = X1_BITS'($urandom);
       abort = 1'b0;
       soft_reset = 1'b0;
       if (sync_now && sync_delay > 0) begin
@@ -260,7 +267,7 @@ module tb_capbuf;
   endtask
 
   // One readback: request on one clock, data with rd_valid 1 to 3 clocks later.
-  task automatic read_index(input int index, output logic [15:0] data);
+  task automatic read_index(input int index, output logic [WORD-1:0] data);
     int latency;
     rd_req   = 1'b1;
     rd_index = 11'(index);
@@ -276,7 +283,7 @@ module tb_capbuf;
     if (rd_valid !== 1'b1) begin
       fail($sformatf("no rd_valid within %0d clocks of rd_req (index %0d)", READ_LATENCY_MAX, index
            ));
-      data = 16'hxxxx;
+      data = 'x;
     end else begin
       if (latency > READ_LATENCY_MAX)
         fail($sformatf("rd_valid %0d clocks after rd_req (index %0d)", latency, index));
@@ -295,8 +302,8 @@ module tb_capbuf;
     if (capturing !== 1'b0 || rec_valid !== 1'b1)
       fail($sformatf("%s: capturing %b rec_valid %b before readback", name, capturing, rec_valid));
     for (int i = 0; i < DEPTH; i++) begin
-      logic [15:0] got;
-      logic [15:0] want;
+      logic [WORD-1:0] got;
+      logic [WORD-1:0] want;
       read_index(i, got);
       want = written_q[model_trig_k-model_pretrig+i];
       if (got !== want && error_count < errors_before + 10)
@@ -314,7 +321,7 @@ module tb_capbuf;
     // A few more in random order: the index alone selects the pair.
     for (int j = 0; j < 64; j++) begin
       int i;
-      logic [15:0] got;
+      logic [WORD-1:0] got;
       i = $urandom_range(0, DEPTH - 1);
       read_index(i, got);
       if (got !== written_q[model_trig_k-model_pretrig+i])
@@ -326,11 +333,11 @@ module tb_capbuf;
   // Reads every index twice with samples arriving in between: nothing may be written while
   // not capturing.
   task automatic check_no_writes(input string name);
-    logic [15:0] snapshot[DEPTH];
+    logic [WORD-1:0] snapshot[DEPTH];
     for (int i = 0; i < DEPTH; i++) read_index(i, snapshot[i]);
     tick(GAP_MIN * 6);
     for (int i = 0; i < DEPTH; i++) begin
-      logic [15:0] got;
+      logic [WORD-1:0] got;
       read_index(i, got);
       if (got !== snapshot[i]) begin
         fail($sformatf(
@@ -364,7 +371,7 @@ module tb_capbuf;
     if (capturing !== 1'b0 || rec_valid !== 1'b0)
       fail($sformatf("%s: capturing %b rec_valid %b", name, capturing, rec_valid));
     for (int i = 0; i < DEPTH; i++) begin
-      logic [15:0] got;
+      logic [WORD-1:0] got;
       int addr;
       addr = (model_start + i) % DEPTH;
       read_index(i, got);
@@ -442,7 +449,7 @@ module tb_capbuf;
     cfg_pretrig = 11'd256;
     s_valid = 1'b0;
     s_x0 = 8'h00;
-    s_x1 = 8'h00;
+    s_x1 = '0;
     s_trig = 1'b0;
     rd_req = 1'b0;
     rd_index = 11'd0;

@@ -1,7 +1,8 @@
 """Re-check of the corr unit bench with np.correlate (specification, Correlator, Definition).
 
-Reads the samples fed to corr (corr_stim.txt) and what the bench observed (corr_obs.txt) in
-the current directory; exits 1 on any mismatch or on missing or incomplete data.
+Reads the samples fed to corr (corr_stim.txt: x0 then one sample per lane) and what the bench
+observed (corr_obs.txt: one value per lane) in the current directory; every lane p is
+channel p + 1 against channel 0. Exits 1 on any mismatch or on missing or incomplete data.
 """
 
 import sys
@@ -29,15 +30,18 @@ def read_stimulus(path):
             if not fields:
                 continue
             if fields[0] == "S":
-                samples[int(fields[1])] = (int(fields[2]), int(fields[3]))
+                samples[int(fields[1])] = [int(value) for value in fields[2:]]
             elif fields[0] == "R":
                 resets.append(int(fields[1]))
     count = len(samples)
     if sorted(samples) != list(range(count)):
         raise ValueError("sample indices are not 0..N-1")
-    x0 = np.array([samples[i][0] for i in range(count)], dtype=np.int64)
-    x1 = np.array([samples[i][1] for i in range(count)], dtype=np.int64)
-    return x0, x1, resets
+    if count == 0 or len({len(values) for values in samples.values()}) != 1:
+        raise ValueError("no samples, or lines with different lane counts")
+    table = np.array([samples[i] for i in range(count)], dtype=np.int64)
+    if table.shape[1] < 2:
+        raise ValueError("sample lines without a lane")
+    return table[:, 0], table[:, 1:].T, resets
 
 
 def read_observed(path):
@@ -56,7 +60,8 @@ def read_observed(path):
                 windows[int(fields[1])] = (int(fields[2]), int(fields[3]), fields[4])
             elif tag in ("P", "B"):
                 table = stream if tag == "P" else readback
-                table.setdefault(int(fields[1]), []).append((int(fields[2]), int(fields[3])))
+                table.setdefault(int(fields[1]), []).append(
+                    (int(fields[2]), [int(value) for value in fields[3:]]))
             elif tag == "RB":
                 read_done.add(int(fields[1]))
             elif tag == "END":
@@ -65,6 +70,7 @@ def read_observed(path):
 
 
 def check_values(name, window_id, observed, expected, failures, in_order):
+    """One lane: observed is [(kk, value)], expected the model's 293 values."""
     kks = [kk for kk, _ in observed]
     if in_order and kks != list(range(NUM_LAGS)):
         fail(f"window {window_id} {name}: lags not 0..{NUM_LAGS - 1} in order", failures)
@@ -83,10 +89,15 @@ def check_values(name, window_id, observed, expected, failures, in_order):
     return NUM_LAGS - bad
 
 
+def lane_of(observed, lane):
+    """[(kk, [v0, v1, ..])] to [(kk, v_lane)]; a missing lane reads as None."""
+    return [(kk, values[lane] if lane < len(values) else None) for kk, values in observed]
+
+
 def main():
     failures = []
     try:
-        x0, x1, resets = read_stimulus("corr_stim.txt")
+        x0, lanes, resets = read_stimulus("corr_stim.txt")
         windows, stream, readback, read_done, end_count = read_observed("corr_obs.txt")
     except (OSError, ValueError) as err:
         print(f"FAIL corr model: cannot read the bench files: {err}")
@@ -116,26 +127,30 @@ def main():
             fail(f"window {window_id}: samples up to {trig + length - 1} not recorded",
                  failures)
             continue
-        expected = np.correlate(x1[trig - 2 * MAX_LAG:trig + length],
-                                x0[trig - MAX_LAG:trig - MAX_LAG + length], "valid")
-        if len(expected) != NUM_LAGS:
-            fail(f"window {window_id}: model gives {len(expected)} lags", failures)
-            continue
-        if np.any(np.abs(expected) >= ACC_LIMIT):
-            fail(f"window {window_id}: model value outside 26 bits", failures)
-        if window_id not in stream:
-            fail(f"window {window_id}: no final-sweep stream recorded", failures)
-        else:
-            values += check_values("stream", window_id, stream[window_id], expected,
-                                   failures, True)
-        if window_id in read_done:
-            values += check_values("readback", window_id, readback.get(window_id, []),
-                                   expected, failures, False)
+        for lane, x_lane in enumerate(lanes):
+            expected = np.correlate(x_lane[trig - 2 * MAX_LAG:trig + length],
+                                    x0[trig - MAX_LAG:trig - MAX_LAG + length], "valid")
+            if len(expected) != NUM_LAGS:
+                fail(f"window {window_id}: model gives {len(expected)} lags", failures)
+                continue
+            if np.any(np.abs(expected) >= ACC_LIMIT):
+                fail(f"window {window_id} lane {lane}: model value outside 26 bits", failures)
+            name = "stream" if len(lanes) == 1 else f"lane {lane} stream"
+            if window_id not in stream:
+                fail(f"window {window_id}: no final-sweep stream recorded", failures)
+            else:
+                values += check_values(name, window_id, lane_of(stream[window_id], lane),
+                                       expected, failures, True)
+            if window_id in read_done:
+                values += check_values(name.replace("stream", "readback"), window_id,
+                                       lane_of(readback.get(window_id, []), lane), expected,
+                                       failures, False)
         checked += 1
     if checked == 0:
         fail("no finished window to check", failures)
-    print(f"corr model: {len(x0)} samples, {checked} windows, {len(read_done)} read back, "
-          f"{values} values match np.correlate, {len(failures)} failures")
+    print(f"corr model: {len(x0)} samples, {len(lanes)} lanes, {checked} windows, "
+          f"{len(read_done)} read back, {values} values match np.correlate, "
+          f"{len(failures)} failures")
     return 1 if failures else 0
 
 

@@ -1,10 +1,12 @@
 // Unit bench for corr: windows of random and corner stimulus against the definition of R
-// (specification, section 7.1), with the sweep, the final-sweep stream, readback, busy, priming
-// and window control checked on every clock. The samples and the observed values go to files
-// for the NumPy re-check.
+// (specification, section 7.1) on every lane (pair p: channel p against channel 0), with the
+// sweep, the final-sweep stream, readback, busy, priming and window control checked on every
+// clock. The samples and the observed values go to files for the NumPy re-check.
 `include "loran_delay_defs.vh"
 
-module tb_corr;
+module tb_corr #(
+    parameter int NUM_PAIRS = 1
+);
 
   localparam int MaxLag = `LD_MAX_LAG;
   localparam int NumLags = `LD_NUM_LAGS;
@@ -24,6 +26,7 @@ module tb_corr;
   localparam int FlagSettle = 2;
   localparam int MaxFailLines = 40;
   localparam int ClockHalfNs = 10;
+  localparam int NumPairs = NUM_PAIRS;
 
   typedef enum int {
     WIN_RUNNING,
@@ -44,8 +47,8 @@ module tb_corr;
     int trig_index;
     int length;
     win_status_e status;
-    longint pk_value[NumLags];
-    longint expected[NumLags];
+    longint pk_value[NumPairs][NumLags];
+    longint expected[NumPairs][NumLags];
 
     function new(int id_in, int trig_in, int length_in);
       id = id_in;
@@ -63,31 +66,33 @@ module tb_corr;
 
   // ---------------------------------------------------------------------------------------
   // DUT
-  logic                       clk = 1'b0;
-  logic                       rst_n = 1'b0;
-  logic                       soft_reset = 1'b0;
-  logic                       abort = 1'b0;
-  logic        [        10:0] cfg_window = 11'd1;
-  logic                       s_valid = 1'b0;
-  logic        [         7:0] s_x0 = 8'd0;
-  logic        [         7:0] s_x1 = 8'd0;
-  logic                       s_trig = 1'b0;
-  logic                       primed;
-  logic                       busy;
-  logic                       win_done;
-  logic                       m_pk_valid;
-  logic        [         8:0] m_pk_index;
-  logic signed [AccWidth-1:0] m_pk_value;
-  logic                       m_pk_first;
-  logic                       m_pk_last;
-  logic                       acc_wr_valid;
-  logic        [         8:0] acc_wr_index;
-  logic                       rd_req = 1'b0;
-  logic        [         8:0] rd_index = 9'd0;
-  logic                       rd_valid;
-  logic signed [AccWidth-1:0] rd_data;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         soft_reset = 1'b0;
+  logic                         abort = 1'b0;
+  logic [                 10:0] cfg_window = 11'd1;
+  logic                         s_valid = 1'b0;
+  logic [                  7:0] s_x0 = 8'd0;
+  logic [       8*NumPairs-1:0] s_x1 = '0;
+  logic                         s_trig = 1'b0;
+  logic                         primed;
+  logic                         busy;
+  logic                         win_done;
+  logic                         m_pk_valid;
+  logic [                  8:0] m_pk_index;
+  logic [AccWidth*NumPairs-1:0] m_pk_value;
+  logic                         m_pk_first;
+  logic                         m_pk_last;
+  logic                         acc_wr_valid;
+  logic [                  8:0] acc_wr_index;
+  logic                         rd_req = 1'b0;
+  logic [                  8:0] rd_index = 9'd0;
+  logic                         rd_valid;
+  logic [AccWidth*NumPairs-1:0] rd_data;
 
-  corr u_dut (
+  corr #(
+      .NUM_PAIRS(NUM_PAIRS)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .soft_reset  (soft_reset),
@@ -117,55 +122,57 @@ module tb_corr;
 
   // ---------------------------------------------------------------------------------------
   // Bench state shared by the stream driver, the monitor and the test sequences
-  int            x0_hist                  [$];
-  int            x1_hist                  [$];
-  bit            trig_at                  [int];
-  value_mode_e   value_mode = MODE_RANDOM;
-  int            const_x0 = 0;
-  int            const_x1 = 0;
-  Window         windows                  [$];
-  int            error_count = 0;
-  int            fail_lines = 0;
-  int            stim_fd;
-  int            obs_fd;
-  string         case_name;
-  int            watchdog_cycles;
+  int x0_hist[$];
+  int xp_hist[NumPairs][$];  // channel p + 1 on lane p
+  bit trig_at[int];
+  value_mode_e value_mode = MODE_RANDOM;
+  int const_x0 = 0;
+  int const_x1 = 0;
+  bit lane_consts = 1'b0;  // MODE_CONST: lane p takes const_lane[p], not const_x1
+  int const_lane[NumPairs];
+  Window windows[$];
+  int error_count = 0;
+  int fail_lines = 0;
+  int stim_fd;
+  int obs_fd;
+  string case_name;
+  int watchdog_cycles;
 
   // Monitor state
-  longint        cycle = 0;
-  int            strobe_count = 0;
-  int            reset_sample_index = 0;
-  int            prime_count = 0;
-  Window         cur_win = null;
-  int            sweeps_issued = 0;
-  sweep_expect_t sweep_q                  [$];
-  bit            sweep_active = 1'b0;
-  bit            sweep_final = 1'b0;
-  bit            sweep_draining = 1'b0;
-  int            sweep_pos = 0;
-  int            sweeps_complete = 0;
-  int            latency_min = 1 << 30;
-  int            latency_max = -1;
-  int            sweep_faults = 0;
-  bit            pk_allowed = 1'b0;
-  bit            pk_active = 1'b0;
-  bit            pk_draining = 1'b0;
-  bit            pk_complete = 1'b0;
-  int            pk_pos = 0;
-  longint        final_done_cycle = -1;
-  int            win_done_delay_max = -1;
-  int            busy_settle = 0;
-  int            primed_settle = 0;
-  bit            rd_outstanding = 1'b0;
-  longint        rd_req_cycle = 0;
-  int            rd_count = 0;
-  longint        rd_last_data = 0;
-  int            rd_delay_min = 1 << 30;
-  int            rd_delay_max = -1;
-  int            ignored_triggers = 0;
-  bit            reset_seen_prev = 1'b0;
-  int            windows_checked = 0;
-  int            readbacks_checked = 0;
+  longint cycle = 0;
+  int strobe_count = 0;
+  int reset_sample_index = 0;
+  int prime_count = 0;
+  Window cur_win = null;
+  int sweeps_issued = 0;
+  sweep_expect_t sweep_q[$];
+  bit sweep_active = 1'b0;
+  bit sweep_final = 1'b0;
+  bit sweep_draining = 1'b0;
+  int sweep_pos = 0;
+  int sweeps_complete = 0;
+  int latency_min = 1 << 30;
+  int latency_max = -1;
+  int sweep_faults = 0;
+  bit pk_allowed = 1'b0;
+  bit pk_active = 1'b0;
+  bit pk_draining = 1'b0;
+  bit pk_complete = 1'b0;
+  int pk_pos = 0;
+  longint final_done_cycle = -1;
+  int win_done_delay_max = -1;
+  int busy_settle = 0;
+  int primed_settle = 0;
+  bit rd_outstanding = 1'b0;
+  longint rd_req_cycle = 0;
+  int rd_count = 0;
+  longint rd_last_data[NumPairs];
+  int rd_delay_min = 1 << 30;
+  int rd_delay_max = -1;
+  int ignored_triggers = 0;
+  bit reset_seen_prev = 1'b0;
+  int windows_checked = 0;
+  int readbacks_checked = 0;
 
   function automatic void fail(string msg);
     error_count++;
@@ -175,18 +182,28 @@ module tb_corr;
   endfunction
 
   // R[k] straight from the definition, from the bench's own copy of the samples fed to corr.
-  function automatic longint corr_expected(int trig_index, int length, int lag_index);
+  function automatic longint corr_expected(int trig_index, int length, int lag_index, int lane);
     longint acc = 0;
     for (int m = trig_index - MaxLag; m < trig_index - MaxLag + length; m++) begin
-      acc += longint'(x0_hist[m]) * longint'(x1_hist[m+lag_index-MaxLag]);
+      acc += longint'(x0_hist[m]) * longint'(xp_hist[lane][m+lag_index-MaxLag]);
     end
     return acc;
   endfunction
 
   function automatic void compute_expected(Window win);
-    for (int kk = 0; kk < NumLags; kk++) begin
-      win.expected[kk] = corr_expected(win.trig_index, win.length, kk);
-    end
+    for (int lane = 0; lane < NumPairs; lane++)
+    for (int kk = 0; kk < NumLags; kk++)
+    win.expected[lane][kk] = corr_expected(win.trig_index, win.length, kk, lane);
+  endfunction
+
+  function automatic longint lane_value(logic [AccWidth*NumPairs-1:0] word, int lane);
+    return longint'($signed(word[AccWidth*lane+:AccWidth]));
+  endfunction
+
+  function automatic string lane_text(longint values[NumPairs]);
+    string text = "";
+    foreach (values[lane]) text = {text, $sformatf(" %0d", values[lane])};
+    return text;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -210,29 +227,37 @@ module tb_corr;
     endcase
   endfunction
 
+  // Each lane draws its own values (MODE_CONST: const_x1 on every lane).
   initial begin : stream_driver
     int spacing;
     int index;
     int value0;
-    int value1;
+    int value_p;
+    string line;
+    logic [8*NumPairs-1:0] lanes;
     forever begin
       spacing = $urandom_range(SpacingMin, SpacingMax);
       repeat (spacing - 1) @(posedge clk);
       while (!rst_n) @(posedge clk);
       index  = x0_hist.size();
       value0 = draw_sample(const_x0);
-      value1 = draw_sample(const_x1);
       x0_hist.push_back(value0);
-      x1_hist.push_back(value1);
-      $fdisplay(stim_fd, "S %0d %0d %0d", index, value0, value1);
+      line = $sformatf("S %0d %0d", index, value0);
+      for (int lane = 0; lane < NumPairs; lane++) begin
+        value_p = draw_sample(lane_consts ? const_lane[lane] : const_x1);
+        xp_hist[lane].push_back(value_p);
+        lanes[8*lane+:8] = 8'(value_p);
+        line = {line, $sformatf(" %0d", value_p)};
+      end
+      $fdisplay(stim_fd, "%s", line);
       s_valid <= 1'b1;
       s_x0 <= 8'(value0);
-      s_x1 <= 8'(value1);
+      s_x1 <= lanes;
       s_trig <= trig_at.exists(index);
       @(posedge clk);
       s_valid <= 1'b0;
       s_x0 <= 8'($urandom);
-      s_x1 <= 8'($urandom);
+      s_x1 <= (8 * NumPairs)'($urandom);
       s_trig <= 1'($urandom);
     end
   end
@@ -275,24 +300,29 @@ module tb_corr;
     int mismatches = 0;
     compute_expected(cur_win);
     for (int kk = 0; kk < NumLags; kk++) begin
-      $fdisplay(obs_fd, "P %0d %0d %0d", cur_win.id, kk, cur_win.pk_value[kk]);
-      if (cur_win.pk_value[kk] != cur_win.expected[kk]) begin
+      longint got[NumPairs];
+      foreach (got[lane]) got[lane] = cur_win.pk_value[lane][kk];
+      $fdisplay(obs_fd, "P %0d %0d%s", cur_win.id, kk, lane_text(got));
+      for (int lane = 0; lane < NumPairs; lane++)
+      if (cur_win.pk_value[lane][kk] != cur_win.expected[lane][kk]) begin
         mismatches++;
         fail($sformatf(
-             "window %0d (T=%0d W=%0d) peak stream kk=%0d (k=%0d): expected %0d, got %0d",
+             "window %0d (T=%0d W=%0d) lane %0d peak stream kk=%0d (k=%0d): expected %0d, got %0d",
              cur_win.id,
              cur_win.trig_index,
              cur_win.length,
+             lane,
              kk,
              kk - MaxLag,
-             cur_win.expected[kk],
-             cur_win.pk_value[kk]
+             cur_win.expected[lane][kk],
+             cur_win.pk_value[lane][kk]
              ));
       end
     end
     $fdisplay(obs_fd, "W %0d %0d %0d done", cur_win.id, cur_win.trig_index, cur_win.length);
     $display("INFO window %0d (T=%0d W=%0d) done, %0d of %0d stream values match", cur_win.id,
-             cur_win.trig_index, cur_win.length, NumLags - mismatches, NumLags);
+             cur_win.trig_index, cur_win.length, NumLags * NumPairs - mismatches,
+             NumLags * NumPairs);
     windows_checked++;
     cur_win.status = WIN_DONE;
     cur_win = null;
@@ -387,7 +417,9 @@ module tb_corr;
           fail($sformatf("m_pk_index %0d where %0d was due", m_pk_index, pk_pos));
           pk_active = 1'b0;
         end else begin
-          if (!pk_draining && cur_win != null) cur_win.pk_value[pk_pos] = longint'(m_pk_value);
+          if (!pk_draining && cur_win != null)
+            for (int lane = 0; lane < NumPairs; lane++)
+            cur_win.pk_value[lane][pk_pos] = lane_value(m_pk_value, lane);
           pk_pos++;
           if (pk_pos == NumLags) begin
             pk_active = 1'b0;
@@ -396,9 +428,10 @@ module tb_corr;
           end
         end
       end else if (pk_allowed && !pk_complete && m_pk_index == 9'd0 && cur_win != null) begin
-        pk_active = 1'b1;
+        pk_active   = 1'b1;
         pk_draining = 1'b0;
-        cur_win.pk_value[0] = longint'(m_pk_value);
+        for (int lane = 0; lane < NumPairs; lane++)
+        cur_win.pk_value[lane][0] = lane_value(m_pk_value, lane);
         pk_pos = 1;
       end else begin
         fail($sformatf("m_pk_valid with kk=%0d outside a final sweep", m_pk_index));
@@ -453,7 +486,7 @@ module tb_corr;
                ));
         if (delay < rd_delay_min) rd_delay_min = delay;
         if (delay > rd_delay_max) rd_delay_max = delay;
-        rd_last_data   = longint'(rd_data);
+        foreach (rd_last_data[lane]) rd_last_data[lane] = lane_value(rd_data, lane);
         rd_outstanding = 1'b0;
         rd_count++;
       end
@@ -473,12 +506,11 @@ module tb_corr;
     int index;
     if (!s_valid) return;
     index = strobe_count;
-    if (index >= x0_hist.size() || int'($signed(
-            s_x0
-        )) != x0_hist[index] || int'($signed(
-            s_x1
-        )) != x1_hist[index])
+    if (index >= x0_hist.size() || int'($signed(s_x0)) != x0_hist[index])
       fail($sformatf("bench stream out of step at sample %0d", index));
+    for (int lane = 0; lane < NumPairs; lane++)
+    if (index < x0_hist.size() && int'($signed(s_x1[8*lane+:8])) != xp_hist[lane][index])
+      fail($sformatf("bench stream out of step at sample %0d, lane %0d", index, lane));
     if (cur_win != null && sweeps_issued >= cur_win.length)
       break_window("still running at the next sample");
     if (s_trig) begin
@@ -597,18 +629,20 @@ module tb_corr;
         fail($sformatf("window %0d readback of kk=%0d: no rd_valid", win.id, lag_index));
         mismatches++;
       end else begin
-        $fdisplay(obs_fd, "B %0d %0d %0d", win.id, lag_index, rd_last_data);
-        if (rd_last_data != win.expected[lag_index]) begin
+        $fdisplay(obs_fd, "B %0d %0d%s", win.id, lag_index, lane_text(rd_last_data));
+        for (int lane = 0; lane < NumPairs; lane++)
+        if (rd_last_data[lane] != win.expected[lane][lag_index]) begin
           mismatches++;
           fail($sformatf(
-               "window %0d (T=%0d W=%0d) readback kk=%0d (k=%0d): expected %0d, got %0d",
+               "window %0d (T=%0d W=%0d) lane %0d readback kk=%0d (k=%0d): expected %0d, got %0d",
                win.id,
                win.trig_index,
                win.length,
+               lane,
                lag_index,
                lag_index - MaxLag,
-               win.expected[lag_index],
-               rd_last_data
+               win.expected[lane][lag_index],
+               rd_last_data[lane]
                ));
         end
       end
@@ -618,7 +652,8 @@ module tb_corr;
     $fdisplay(obs_fd, "RB %0d", win.id);
     readbacks_checked++;
     $display("INFO window %0d readback (%s): %0d of %0d values match", win.id,
-             shuffled ? "shuffled" : "in order", NumLags - mismatches, NumLags);
+             shuffled ? "shuffled" : "in order", NumLags * NumPairs - mismatches,
+             NumLags * NumPairs);
   endtask
 
   // One-clock pulse on abort or soft_reset, offset clocks after the strobe of sample index.
@@ -647,15 +682,20 @@ module tb_corr;
            "%s: window %0d ended in state %0d, %0d expected", what, win.id, win.status, status));
   endtask
 
+  // The model against the figure the specification states for this stimulus, on every lane.
   task automatic expect_all_values(Window win, longint value, string what);
+    for (int lane = 0; lane < NumPairs; lane++) expect_lane_values(win, lane, value, what);
+  endtask
+
+  task automatic expect_lane_values(Window win, int lane, longint value, string what);
     if (win == null || win.status != WIN_DONE) return;
-    // The model against the figure the specification states for this stimulus.
-    foreach (win.expected[kk]) begin
-      if (win.expected[kk] != value) begin
+    foreach (win.expected[, kk]) begin
+      if (win.expected[lane][kk] != value) begin
         fail($sformatf(
-             "%s: model gives %0d at kk=%0d, the specification %0d",
+             "%s: model gives %0d at lane %0d kk=%0d, the specification %0d",
              what,
-             win.expected[kk],
+             win.expected[lane][kk],
+             lane,
              kk,
              value
              ));
@@ -838,6 +878,26 @@ module tb_corr;
     wait_window_end(win);
     expect_status(win, WIN_DONE, "first primed sample after hard reset");
     readback(win, 1'b0);
+
+    // More than one lane: W = 1024, x0 = -128 against -128, +127 and 0 on the lanes in turn,
+    // so the lanes hold +2^24, -127 * 128 * 1024 and 0 at once.
+    if (NumPairs > 1) begin
+      longint lane_r[3];
+      lane_r = '{longint'(1) << 24, -longint'(127) * 128 * WindowMax, 0};
+      value_mode = MODE_CONST;
+      lane_consts = 1'b1;
+      const_x0 = -128;
+      foreach (const_lane[lane])
+      const_lane[lane] = (lane % 3 == 0) ? -128 : (lane % 3 == 1) ? 127 : 0;
+      start_window(WindowMax, next_index() + PrimeSamples, win);
+      wait_window_end(win);
+      expect_status(win, WIN_DONE, "W=1024, lanes -128, +127, 0");
+      foreach (const_lane[lane])
+      expect_lane_values(win, lane, lane_r[lane%3], "W=1024, lanes -128, +127, 0");
+      readback(win, 1'b1);
+      lane_consts = 1'b0;
+      value_mode  = MODE_RANDOM;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -875,8 +935,8 @@ module tb_corr;
     $fclose(obs_fd);
 
     // Every planned window must have been seen and checked: 10 random; 14 corner windows run
-    // to the end and 6 are stopped.
-    windows_expected = (case_name == "random") ? 10 : 14;
+    // to the end (15 with more than one lane) and 6 are stopped.
+    windows_expected = (case_name == "random") ? 10 : (NumPairs > 1) ? 15 : 14;
     if (windows_checked != windows_expected)
       fail($sformatf("%0d windows checked, %0d planned", windows_checked, windows_expected));
     if (sweeps_complete == 0 || latency_max < 0) fail("no sweep observed");

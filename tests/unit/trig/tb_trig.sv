@@ -1,11 +1,16 @@
 // Unit bench for trig: a bit-exact model of the baseline and detector, the firing rules and
 // the tagged stream timing, run over directed cases and random and impulse-like streams with
 // random THRESH fields, channel enables, arm, software trigger and soft reset, and ABORT or
-// soft reset pulses on the clocks around a sample's entry.
+// soft reset pulses on the clocks around a sample's entry; with more channels, crossings on
+// every subset of the channels on one sample.
 `timescale 1ns / 1ps
 `include "loran_delay_defs.vh"
 
-module tb_trig;
+module tb_trig #(
+    parameter int NUM_CHANNELS = 2
+);
+
+  localparam int NC = NUM_CHANNELS;
 
   localparam int CLK_PERIOD = 20;
   localparam int GAP_MIN = 400;
@@ -13,35 +18,37 @@ module tb_trig;
   localparam int WATCHDOG_CYCLES = 12_000_000;
   localparam int RANDOM_SEGMENTS = 36;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  logic        soft_reset;
-  logic        abort;
-  logic        arm;
-  logic [ 7:0] cfg_level;
-  logic [ 7:0] cfg_hyst;
-  logic [ 3:0] cfg_shift;
-  logic [ 1:0] cfg_ch_en;
-  logic        trig_enable;
-  logic        sw_trig_req;
-  logic        s_valid;
-  logic [ 7:0] s_x0;
-  logic [ 7:0] s_x1;
-  logic [ 1:0] s_err;
-  wire         m_valid;
-  wire  [ 7:0] m_x0;
-  wire  [ 7:0] m_x1;
-  wire  [ 1:0] m_err;
-  wire         m_trig;
-  wire  [ 1:0] m_first;
-  wire         trig_out;
-  wire  [15:0] base0;
-  wire  [15:0] base1;
-  wire  [ 1:0] active;
+  logic                 clk = 1'b0;
+  logic                 rst_n;
+  logic                 soft_reset;
+  logic                 abort;
+  logic                 arm;
+  logic [          7:0] cfg_level;
+  logic [          7:0] cfg_hyst;
+  logic [          3:0] cfg_shift;
+  logic [       NC-1:0] cfg_ch_en;
+  logic                 trig_enable;
+  logic                 sw_trig_req;
+  logic                 s_valid;
+  logic [          7:0] s_x0;
+  logic [ 8*(NC-1)-1:0] s_x1;
+  logic [       NC-1:0] s_err;
+  wire                  m_valid;
+  wire  [          7:0] m_x0;
+  wire  [ 8*(NC-1)-1:0] m_x1;
+  wire  [       NC-1:0] m_err;
+  wire                  m_trig;
+  wire  [       NC-1:0] m_first;
+  wire                  trig_out;
+  wire  [         15:0] base0;
+  wire  [16*(NC-1)-1:0] base1;
+  wire  [       NC-1:0] active;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  trig u_dut (
+  trig #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .soft_reset (soft_reset),
@@ -71,33 +78,35 @@ module tb_trig;
 
   // ---------------------------------------------------------------------------------------
   // Reference model of the baseline, the detector and the fire-once-per-arm rule
-  int     model_base               [2];
-  bit     model_active             [2];
-  bit     model_fired;
-  int     error_count = 0;
+  int model_base[NC];
+  bit model_active[NC];
+  bit model_fired;
+  int error_count = 0;
   longint cycle = 0;
 
   // Cover counters: every directed situation must have been reached at least once.
-  int     cov_fire_ch0 = 0;
-  int     cov_fire_ch1 = 0;
-  int     cov_fire_both = 0;
-  int     cov_fire_sw = 0;
-  int     cov_blocked_fired = 0;
-  int     cov_blocked_disabled = 0;
-  int     cov_blocked_masked = 0;
-  int     cov_release = 0;
-  int     cov_sample_count = 0;
-  int     cov_abort_dropped = 0;
-  int     cov_soft_dropped = 0;
-  int     cov_pulse_outside = 0;
+  int cov_fire_ch0 = 0;
+  int cov_fire_ch1 = 0;
+  int cov_fire_both = 0;  // several channels on one sample
+  int cov_fire_other = 0;  // one of channels 2 and up alone
+  int cov_first_mask[int];  // first-channel masks seen on triggers
+  int cov_fire_sw = 0;
+  int cov_blocked_fired = 0;
+  int cov_blocked_disabled = 0;
+  int cov_blocked_masked = 0;
+  int cov_release = 0;
+  int cov_sample_count = 0;
+  int cov_abort_dropped = 0;
+  int cov_soft_dropped = 0;
+  int cov_pulse_outside = 0;
 
   typedef struct {
-    longint     due_cycle;
-    logic [7:0] x0;
-    logic [7:0] x1;
-    logic [1:0] err;
-    bit         trig;
-    logic [1:0] first;
+    longint              due_cycle;
+    logic [7:0]          x0;
+    logic [8*(NC-1)-1:0] x1;
+    logic [NC-1:0]       err;
+    bit                  trig;
+    logic [NC-1:0]       first;
   } tag_t;
   tag_t expected_q[$];
 
@@ -107,25 +116,37 @@ module tb_trig;
   endfunction
 
   function automatic void model_reset();
-    model_base[0] = 0;
-    model_base[1] = 0;
-    model_active[0] = 1'b0;
-    model_active[1] = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      model_base[c]   = 0;
+      model_active[c] = 1'b0;
+    end
     model_fired = 1'b0;
   endfunction
 
+  function automatic logic [7:0] channel_sample(input logic [7:0] x0, input logic [8*(NC-1)-1:0] x1,
+                                                input int c);
+    return (c == 0) ? x0 : x1[8*(c-1)+:8];
+  endfunction
+
+  // Directed cases give channels 0 and 1; channel c >= 2 repeats channel c mod 2.
+  function automatic logic [8*(NC-1)-1:0] lanes_of(input logic [7:0] x0, input logic [7:0] x1);
+    logic [8*(NC-1)-1:0] lanes;
+    for (int c = 1; c < NC; c++) lanes[8*(c-1)+:8] = (c % 2 == 0) ? x0 : x1;
+    return lanes;
+  endfunction
+
   // One sample through the detector of section 5.1 and the firing rule of section 5.2.
-  function automatic tag_t model_sample(input logic [7:0] x0, input logic [7:0] x1,
-                                        input logic [1:0] err);
-    tag_t       tag;
-    logic [1:0] rise;
-    bit         crossing;
-    for (int c = 0; c < 2; c++) begin
+  function automatic tag_t model_sample(input logic [7:0] x0, input logic [8*(NC-1)-1:0] x1,
+                                        input logic [NC-1:0] err);
+    tag_t          tag;
+    logic [NC-1:0] rise;
+    bit            crossing;
+    for (int c = 0; c < NC; c++) begin
       int big;
       int diff;
       int dev;
       bit active_next;
-      big  = int'($signed(c == 0 ? x0 : x1)) * 256;
+      big  = int'($signed(channel_sample(x0, x1, c))) * 256;
       diff = big - model_base[c];
       dev  = (diff < 0) ? -diff : diff;
       if (model_active[c]) active_next = dev >= (int'(cfg_level) - int'(cfg_hyst)) * 256;
@@ -142,15 +163,15 @@ module tb_trig;
     tag.x1 = x1;
     tag.err = err;
     tag.trig = trig_enable && !model_fired && (crossing || sw_trig_req);
-    tag.first = tag.trig ? (rise & cfg_ch_en) : 2'b00;
+    tag.first = tag.trig ? (rise & cfg_ch_en) : '0;
     if (tag.trig) begin
       model_fired = 1'b1;
-      case (tag.first)
-        2'b01:   cov_fire_ch0++;
-        2'b10:   cov_fire_ch1++;
-        2'b11:   cov_fire_both++;
-        default: cov_fire_sw++;
-      endcase
+      cov_first_mask[int'(tag.first)] = 1;
+      if (tag.first == NC'(1)) cov_fire_ch0++;
+      else if (tag.first == NC'(2)) cov_fire_ch1++;
+      else if ($countones(tag.first) > 1) cov_fire_both++;
+      else if (tag.first != '0) cov_fire_other++;
+      else cov_fire_sw++;
     end else if (crossing && !trig_enable) cov_blocked_disabled++;
     else if (crossing && model_fired) cov_blocked_fired++;
     if (trig_enable && !model_fired && !tag.trig && (|rise) && !crossing) cov_blocked_masked++;
@@ -170,10 +191,12 @@ module tb_trig;
 
   task automatic check_state(input string where);
     logic [15:0] want0;
-    logic [15:0] want1;
+    logic [16*(NC-1)-1:0] want1;
+    logic [NC-1:0] want_active;
     want0 = model_base[0][15:0];
-    want1 = model_base[1][15:0];
-    if (base0 !== want0 || base1 !== want1 || active !== {model_active[1], model_active[0]})
+    for (int c = 0; c < NC; c++) want_active[c] = model_active[c];
+    for (int c = 1; c < NC; c++) want1[16*(c-1)+:16] = model_base[c][15:0];
+    if (base0 !== want0 || base1 !== want1 || active !== want_active)
       fail($sformatf(
            "%s: base0 %h base1 %h active %b, model base0 %h base1 %h active %b",
            where,
@@ -182,15 +205,14 @@ module tb_trig;
            active,
            want0,
            want1,
-           {
-             model_active[1], model_active[0]
-           }
+           want_active
            ));
   endtask
 
   // One sample on the input stream, then a gap of at least GAP_MIN clocks. The state after
   // the previous sample is checked just before this one enters.
-  task automatic send_sample(input logic [7:0] x0, input logic [7:0] x1, input logic [1:0] err);
+  task automatic send_sample(input logic [7:0] x0, input logic [8*(NC-1)-1:0] x1,
+                             input logic [NC-1:0] err);
     tag_t tag;
     // Controls changed before the call settle for a few clocks before the sample enters.
     tick(4);
@@ -207,13 +229,13 @@ module tb_trig;
     tick(1);
     s_valid = 1'b0;
     s_x0 = 8'($urandom);
-    s_x1 = 8'($urandom);
-    s_err = 2'($urandom);
+    s_x1 = (8 * (NC - 1))'($urandom);
+    s_err = NC'($urandom);
     tick(GAP_MIN - 5 + int'($urandom_range(0, GAP_SPREAD)));
   endtask
 
   task automatic send_quiet(input int count, input int level0, input int level1);
-    for (int i = 0; i < count; i++) send_sample(8'(level0), 8'(level1), 2'b00);
+    for (int i = 0; i < count; i++) send_sample(8'(level0), lanes_of(8'(level0), 8'(level1)), '0);
   endtask
 
   task automatic pulse_arm();
@@ -253,37 +275,46 @@ module tb_trig;
 
   // Impulse-like stream: a background offset with noise, impulses that decay over a few
   // samples on one channel or both, sometimes on the same sample.
+  // Channels 2 and up (if any) take their own impulses, alone or on every channel at once.
   task automatic impulse_stream(input int count);
-    int offset[2];
+    int offset[NC];
     int noise;
-    int amp[2];
+    int amp[NC];
     offset[0] = $urandom_range(0, 80) - 40;
     offset[1] = $urandom_range(0, 80) - 40;
     noise = $urandom_range(0, 6);
-    amp[0] = 0;
-    amp[1] = 0;
+    for (int c = 2; c < NC; c++) offset[c] = $urandom_range(0, 80) - 40;
+    for (int c = 0; c < NC; c++) amp[c] = 0;
     for (int i = 0; i < count; i++) begin
-      int value[2];
+      int value[NC];
       int pick;
+      logic [8*(NC-1)-1:0] lanes;
       pick = $urandom_range(0, 99);
       if (pick < 4) amp[0] = ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(10, 127);
       else if (pick < 8) amp[1] = ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(10, 127);
       else if (pick < 10) begin
         amp[0] = ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(10, 127);
         amp[1] = amp[0];
+      end else if (NC > 2 && pick < 16) begin
+        amp[2+$urandom_range(0, NC-3)] = ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(10, 127);
+      end else if (NC > 2 && pick < 18) begin
+        amp[0] = ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(10, 127);
+        for (int c = 1; c < NC; c++) amp[c] = amp[0];
       end
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < NC; c++) begin
         value[c] = offset[c] + amp[c] + $urandom_range(0, 2 * noise) - noise;
         amp[c]   = (amp[c] * 5) / 8;
       end
       if ($urandom_range(0, 49) == 0) sw_trig_req = ~sw_trig_req;
       if ($urandom_range(0, 39) == 0) pulse_arm();
-      send_sample(clip8(value[0]), clip8(value[1]), 2'($urandom));
+      for (int c = 1; c < NC; c++) lanes[8*(c-1)+:8] = clip8(value[c]);
+      send_sample(clip8(value[0]), lanes, NC'($urandom));
     end
   endtask
 
   task automatic random_stream(input int count);
-    for (int i = 0; i < count; i++) send_sample(8'($urandom), 8'($urandom), 2'($urandom));
+    for (int i = 0; i < count; i++)
+      send_sample(8'($urandom), (8 * (NC - 1))'($urandom), NC'($urandom));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -332,12 +363,12 @@ module tb_trig;
   // Directed cases
   task automatic case_both_channels();
     set_thresh(20, 5, 4);
-    cfg_ch_en   = 2'b11;
+    cfg_ch_en   = '1;
     trig_enable = 1'b0;
     send_quiet(8, 0, 0);
     pulse_arm();
     trig_enable = 1'b1;
-    send_sample(8'sd100, -8'sd100, 2'b00);
+    send_sample(8'sd100, lanes_of(8'sd100, -8'sd100), NC'(2'b00));
     send_quiet(4, 0, 0);
     if (!model_fired) fail("directed: both-channel impulse did not fire in the model");
   endtask
@@ -345,29 +376,29 @@ module tb_trig;
   task automatic case_channel_mask();
     set_thresh(16, 4, 3);
     trig_enable = 1'b1;
-    cfg_ch_en   = 2'b01;
+    cfg_ch_en   = NC'(2'b01);
     send_quiet(8, 0, 0);
     pulse_arm();
-    send_sample(8'sd0, 8'sd90, 2'b00);
+    send_sample(8'sd0, lanes_of(8'sd0, 8'sd90), NC'(2'b00));
     send_quiet(4, 0, 0);
-    send_sample(8'sd90, 8'sd0, 2'b00);
+    send_sample(8'sd90, lanes_of(8'sd90, 8'sd0), NC'(2'b00));
     send_quiet(4, 0, 0);
-    cfg_ch_en = 2'b10;
+    cfg_ch_en = NC'(2'b10);
     pulse_arm();
-    send_sample(8'sd90, -8'sd90, 2'b00);
+    send_sample(8'sd90, lanes_of(8'sd90, -8'sd90), NC'(2'b00));
     send_quiet(4, 0, 0);
-    cfg_ch_en = 2'b00;
+    cfg_ch_en = '0;
     pulse_arm();
-    send_sample(8'sd90, -8'sd90, 2'b00);
+    send_sample(8'sd90, lanes_of(8'sd90, -8'sd90), NC'(2'b00));
     send_quiet(4, 0, 0);
-    cfg_ch_en = 2'b11;
+    cfg_ch_en = '1;
   endtask
 
   // A level held above the threshold while the trigger is enabled does not fire; only the
   // next crossing after a release does.
   task automatic case_level_not_crossing();
     set_thresh(24, 8, 15);
-    cfg_ch_en   = 2'b11;
+    cfg_ch_en   = '1;
     trig_enable = 1'b0;
     send_quiet(6, 0, 0);
     send_quiet(3, 80, 0);
@@ -382,7 +413,7 @@ module tb_trig;
 
   task automatic case_sw_trigger();
     set_thresh(40, 10, 2);
-    cfg_ch_en   = 2'b11;
+    cfg_ch_en   = '1;
     trig_enable = 1'b1;
     send_quiet(6, 3, -3);
     pulse_arm();
@@ -398,31 +429,31 @@ module tb_trig;
 
   task automatic case_once_per_arm_and_enable();
     set_thresh(12, 3, 5);
-    cfg_ch_en   = 2'b11;
+    cfg_ch_en   = '1;
     trig_enable = 1'b0;
     send_quiet(4, 0, 0);
     pulse_arm();
-    send_sample(8'sd60, 8'sd0, 2'b00);
+    send_sample(8'sd60, lanes_of(8'sd60, 8'sd0), NC'(2'b00));
     send_quiet(3, 0, 0);
     trig_enable = 1'b1;
-    send_sample(8'sd0, 8'sd60, 2'b01);
+    send_sample(8'sd0, lanes_of(8'sd0, 8'sd60), NC'(2'b01));
     send_quiet(3, 0, 0);
-    send_sample(8'sd60, 8'sd60, 2'b10);
+    send_sample(8'sd60, lanes_of(8'sd60, 8'sd60), NC'(2'b10));
     send_quiet(3, 0, 0);
   endtask
 
   task automatic case_soft_reset();
     set_thresh(30, 6, 1);
-    cfg_ch_en   = 2'b11;
+    cfg_ch_en   = '1;
     trig_enable = 1'b1;
     send_quiet(6, 50, -50);
-    send_sample(-8'sd70, 8'sd0, 2'b00);
+    send_sample(-8'sd70, lanes_of(-8'sd70, 8'sd0), NC'(2'b00));
     send_quiet(2, 50, -50);
     send_quiet(2, 120, -50);
     pulse_soft_reset();
     // Fired flag cleared: a crossing now fires without an arm.
     send_quiet(3, 0, 0);
-    send_sample(8'sd0, -8'sd80, 2'b00);
+    send_sample(8'sd0, lanes_of(8'sd0, -8'sd80), NC'(2'b00));
     send_quiet(3, 0, 0);
   endtask
 
@@ -431,8 +462,8 @@ module tb_trig;
   // On the entry clock or the one after, a soft reset drops the sample's baseline update and
   // trigger and an ABORT drops the trigger only; the sample is forwarded either way. With
   // drop_enable, trig_enable falls with the pulse, as meas_ctrl leaves WAIT_TRIG on ABORT.
-  task automatic send_sample_pulsed(input logic [7:0] x0, input logic [7:0] x1,
-                                    input logic [1:0] err, input bit is_abort, input int offset,
+  task automatic send_sample_pulsed(input logic [7:0] x0, input logic [8*(NC-1)-1:0] x1,
+                                    input logic [NC-1:0] err, input bit is_abort, input int offset,
                                     input bit drop_enable);
     tag_t tag;
     bit   fired_before;
@@ -464,7 +495,7 @@ module tb_trig;
       tag.x1 = x1;
       tag.err = err;
       tag.trig = 1'b0;
-      tag.first = 2'b00;
+      tag.first = '0;
       cov_soft_dropped++;
     end else begin
       fired_before = model_fired;
@@ -472,7 +503,7 @@ module tb_trig;
       if (in_race && tag.trig) begin
         // The trigger is dropped and so never fired: the flag stays as it was.
         tag.trig = 1'b0;
-        tag.first = 2'b00;
+        tag.first = '0;
         model_fired = fired_before;
         cov_abort_dropped++;
       end else if (!in_race) cov_pulse_outside++;
@@ -484,8 +515,8 @@ module tb_trig;
     tick(1);
     s_valid = 1'b0;
     s_x0 = 8'($urandom);
-    s_x1 = 8'($urandom);
-    s_err = 2'($urandom);
+    s_x1 = (8 * (NC - 1))'($urandom);
+    s_err = NC'($urandom);
     abort = 1'b0;
     soft_reset = 1'b0;
     if (offset >= 1) begin
@@ -509,28 +540,51 @@ module tb_trig;
       for (int offset = -1; offset <= 2; offset++) begin
         for (int drop = 0; drop < 2; drop++) begin
           set_thresh(24, 6, 3);
-          cfg_ch_en   = 2'b11;
+          cfg_ch_en   = '1;
           trig_enable = 1'b1;
           sw_trig_req = 1'b0;
           send_quiet(3, 10, -10);
           pulse_arm();
           send_quiet(2, 10, -10);
-          send_sample_pulsed(8'sd90, -8'sd60, 2'b01, kind == 0, offset, drop == 1);
+          send_sample_pulsed(8'sd90, lanes_of(8'sd90, -8'sd60), NC'(2'b01), kind == 0, offset,
+                             drop == 1);
           send_quiet(3, 10, -10);
           trig_enable = 1'b1;
-          send_sample(8'sd10, 8'sd100, 2'b00);
+          send_sample(8'sd10, lanes_of(8'sd10, 8'sd100), NC'(2'b00));
           send_quiet(3, 10, -10);
           // A software-triggered sample with no crossing.
           pulse_arm();
           trig_enable = 1'b1;
           sw_trig_req = 1'b1;
-          send_sample_pulsed(8'sd12, -8'sd9, 2'b10, kind == 0, offset, drop == 1);
+          send_sample_pulsed(8'sd12, lanes_of(8'sd12, -8'sd9), NC'(2'b10), kind == 0, offset,
+                             drop == 1);
           trig_enable = 1'b1;
           send_quiet(2, 10, -10);
           sw_trig_req = 1'b0;
         end
       end
     end
+  endtask
+
+  // With more than two channels: an impulse on every subset of the channels on one sample,
+  // then on all channels with CH_EN clearing each channel in turn (first = rise & CH_EN).
+  task automatic case_channel_subsets();
+    logic [8*(NC-1)-1:0] lanes;
+    set_thresh(20, 5, 4);
+    trig_enable = 1'b1;
+    for (int mask = 1; mask < (1 << NC) + NC; mask++) begin
+      logic [NC-1:0] hit;
+      hit = (mask < (1 << NC)) ? NC'(mask) : '1;
+      cfg_ch_en = (mask < (1 << NC)) ? '1 : ~(NC'(1) << (mask - (1 << NC)));
+      send_quiet(6, 0, 0);
+      pulse_arm();
+      for (int c = 1; c < NC; c++)
+      lanes[8*(c-1)+:8] = hit[c] ? ((c % 2 == 0) ? 8'sd100 : -8'sd90) : 8'sd0;
+      send_sample(hit[0] ? 8'sd110 : 8'sd0, lanes, '0);
+      send_quiet(4, 0, 0);
+      if (!model_fired) fail($sformatf("directed: impulse on channels %b did not fire", hit));
+    end
+    cfg_ch_en = '1;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -541,12 +595,12 @@ module tb_trig;
     arm = 1'b0;
     trig_enable = 1'b0;
     sw_trig_req = 1'b0;
-    cfg_ch_en = 2'b11;
+    cfg_ch_en = '1;
     set_thresh(32, 8, 4);
     s_valid = 1'b0;
     s_x0 = 8'($urandom);
     s_x1 = 8'($urandom);
-    s_err = 2'b00;
+    s_err = '0;
     model_reset();
     tick(6);
     rst_n = 1'b1;
@@ -560,10 +614,11 @@ module tb_trig;
     case_once_per_arm_and_enable();
     case_soft_reset();
     case_pulse_races();
+    if (NC > 2) case_channel_subsets();
 
     for (int segment = 0; segment < RANDOM_SEGMENTS; segment++) begin
       random_thresh();
-      cfg_ch_en   = 2'($urandom);
+      cfg_ch_en   = NC'($urandom);
       trig_enable = $urandom_range(0, 3) != 0;
       sw_trig_req = $urandom_range(0, 5) == 0;
       if ($urandom_range(0, 1) == 0) pulse_arm();
@@ -592,8 +647,16 @@ module tb_trig;
     if (cov_soft_dropped != 8)
       fail($sformatf("cover: %0d samples dropped by a soft reset, expected 8", cov_soft_dropped));
     if (cov_pulse_outside == 0) fail("cover: no pulse outside a sample's two entry clocks");
-    $display("trig_unit: %0d samples, triggers ch0 %0d ch1 %0d both %0d sw %0d", cov_sample_count,
-             cov_fire_ch0, cov_fire_ch1, cov_fire_both, cov_fire_sw);
+    if (NC > 2) begin
+      if (cov_fire_other == 0) fail("cover: no trigger by one of channels 2 and up alone");
+      for (int mask = 1; mask < (1 << NC); mask++)
+      if (!cov_first_mask.exists(mask))
+        fail($sformatf("cover: no trigger with first %b", NC'(mask)));
+    end
+    $display(
+        "trig_unit: %0d channels, %0d samples, fired ch0 %0d ch1 %0d several %0d other %0d sw %0d",
+        NC, cov_sample_count, cov_fire_ch0, cov_fire_ch1, cov_fire_both, cov_fire_other,
+        cov_fire_sw);
     $display("trig_unit: triggers dropped by ABORT %0d, samples dropped by soft reset %0d",
              cov_abort_dropped, cov_soft_dropped);
     if (error_count == 0) $display("PASS trig_unit");
