@@ -18,10 +18,14 @@ HDL_FILES     := $(sort $(shell find rtl checkers tests formal flow -type f \
                    \( -name '*.v' -o -name '*.vh' -o -name '*.sv' \)))
 
 # Companion blocks: each its own top, with its file lists, tests, proofs and flow settings.
-BLOCKS        := pdm_rx dotmatrix uart_stream quad_enc
+BLOCKS        := pdm_rx dotmatrix uart_stream quad_enc loran_delay4
 block_rtl      = $(shell sed -e 's/\#.*//' rtl/$(1)/$(1).f)
 block_chk      = $(shell sed -e 's/\#.*//' checkers/$(1)/checkers.f)
 block_inc      = -Irtl -Irtl/$(1)
+# Blocks with SRAM macros: lint reads the macro models, elab the macro blackboxes.
+MACRO_BLOCKS  := loran_delay4
+block_models   = $(if $(filter $(1),$(MACRO_BLOCKS)),$(MODEL_FILES))
+block_bbox     = $(if $(filter $(1),$(MACRO_BLOCKS)),flow/sram_macros_bb.v)
 
 # Tests whose failure is a listed known issue (README, "Known issues"): reported, not fatal.
 KNOWN_FAIL := pdm_snr_default pdm_snr_k48 pdm_response pdm_chen
@@ -82,15 +86,15 @@ define BLOCK_LINT
 .PHONY: lint-$(1) elab-$(1)
 lint-$(1):
 	verilator --lint-only -Wall $(call block_inc,$(1)) lint/verilator.vlt $$(call block_rtl,$(1)) \
-	  --top-module $(1)
+	  $(call block_models,$(1)) --top-module $(1)
 	verilator --lint-only -Wall --timing $(call block_inc,$(1)) lint/verilator.vlt \
-	  $$(call block_rtl,$(1)) $$(call block_chk,$(1)) --top-module $(1)
-	slang --top $(1) $(call block_inc,$(1)) $$(call block_rtl,$(1)) $$(call block_chk,$(1)) \
-	  -Wextra --error-limit=0 -Werror
+	  $$(call block_rtl,$(1)) $(call block_models,$(1)) $$(call block_chk,$(1)) --top-module $(1)
+	slang --top $(1) $(call block_inc,$(1)) $$(call block_rtl,$(1)) $(call block_models,$(1)) \
+	  $$(call block_chk,$(1)) -Wextra --error-limit=0 -Werror
 
 elab-$(1):
 	mkdir -p $(BUILD)/elab-$(1)
-	yosys -l $(BUILD)/elab-$(1)/yosys.log -p "read_slang $(call block_inc,$(1)) \
+	yosys -l $(BUILD)/elab-$(1)/yosys.log -p "read_slang $(call block_inc,$(1)) $(call block_bbox,$(1)) \
 	  $$(call block_rtl,$(1)) --top $(1); hierarchy -check -top $(1); proc; flatten; \
 	  opt_clean; check -assert; select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr \
 	  t:\$$$$sr; select -assert-none a:init; stat" > /dev/null

@@ -193,6 +193,12 @@ Concretely:
 - **The control is not touched.** The parameters change datapath widths and add lanes and
   macros; no state machine, counter, phase decode or enable changes. The timing of every
   port is the one in ``spec.rst`` for every parameter value.
+- **At the defaults the logic is the released one**: each unit is proved equivalent to
+  its released version (Yosys ``equiv_induct``) with the same flops; synthesis restructures
+  some gates (``make synth``: 6759 cells against 6722), and two macro paths move: the
+  record halves' macros sit one level down in ``sram_1p_1024xw``
+  (``u_ram_lo.gen_1024x16.u_ram``) and the history macro in a generate branch of ``corr``
+  (``gen_hist_512x16.u_hist``). No flow setting, checker or proof names those paths.
 - **Illegal values fail at elaboration**: NUM_CHANNELS other than 2 or 4, NUM_PAIRS other
   than 1 or 3 (the RAM plans exist for those only), as MAX_LAG does today.
 
@@ -423,7 +429,9 @@ existing wrappers: ports ``clk``, ``req``, ``we``, ``addr``, ``wdata``, ``rdata`
 to 1, bit mask all ones, BIST off; read data in the cycle after the request, held until the
 next read. ``sram_1p_1024xw`` (parameter DATA_WIDTH, 16 or 32, anything else fails at
 elaboration) has the same ports and instantiates ``sram_1p_1024x16`` or
-``sram_1p_1024x32``; ``capbuf`` instantiates it as ``u_ram_lo`` and ``u_ram_hi``. Simulation
+``sram_1p_1024x32``; ``capbuf`` instantiates it as ``u_ram_lo`` and ``u_ram_hi``. ``corr``
+picks its history wrapper (512x16 or 512x32) in a generate branch and adds each bank's 256x48
+(``gen_bank_80.u_acc_even_hi``, ``gen_bank_80.u_acc_odd_hi``) at three pairs only. Simulation
 uses the project's behavioural models in ``tests/models`` (one per new macro, on the shared
 ``sram_1p_model``): one-cycle read, contents unknown at start, assertions on unused
 accesses. The flow lists the new macros' LEF, Liberty and GDS files and their blackboxes.
@@ -544,9 +552,10 @@ clock           step         registered at the end of the clock
 s               prep 1       u, v
 s+1             prep 2       N, D, sign (u < v), flat, oor; divider load
 s+2 .. s+18     divide       one quotient bit a clock, 17 clocks
-s+19            round        d, L
-s+20            scale        \|L\| x NS_PER_SAMPLE, sign of L
-s+21            ns           ns; the pair's d, L, ns, OOR and FLAT staged
+s+19            round        d, L, sign of L, and \|L\| formed beside L as
+                             \|k\| x 2^16 +- \|d\|; the pair's d, L, OOR and FLAT staged
+s+20            scale        \|L\| x NS_PER_SAMPLE
+s+21            ns           ns, staged
 66              ``ready``    one-clock pulse (the third slot's last clock): the run
                              publishes in 2 clocks unless an abort or soft reset comes
 67              publish      the three pairs' staged results and their integer results
@@ -572,11 +581,25 @@ results, or it is aborted and no result of it reaches the registers.
 An ``abort`` pulse on any clock from the load to clock 67 (the publish) drops the run: no
 ``ready`` after it, no publish, no ``done``, and the results published before stay. A
 ``soft_reset`` pulse drops the run and clears every result to 0 (it wins over a publish on
-the same clock). As ``corr`` does with ``win_done``, ``ready`` and ``done`` are masked on
-the clock of an ``abort`` or ``soft_reset`` pulse. A ``peak`` ``done`` with an ``abort`` or
-``soft_reset`` on its clock is not loaded. A new ``peak`` ``done`` cannot come while a run
-is in progress (the next final sweep is at least one window, and so one sample period,
-later); the checker asserts it.
+the same clock). As ``corr`` does with ``win_done``, ``ready`` is masked on the clock of an
+``abort`` or ``soft_reset`` pulse. ``done`` is not: the run published on clock 67, so an
+``abort`` on clock 68 changes nothing, and a ``soft_reset`` on clock 68 clears the new
+results on the next clock (a consumer of ``done`` gives the soft reset priority). A
+``peak`` ``done`` with an ``abort`` or ``soft_reset`` on its clock is not loaded. A new
+``peak`` ``done`` cannot come while a run is in progress (the next final sweep is at least
+one window, and so one sample period, later); the checker asserts it, and the unit ignores
+such a pulse.
+
+==========  ==========================================================================
+pulse on    effect of an ``abort`` or ``soft_reset`` on the run loaded on clock 0
+clock
+==========  ==========================================================================
+0           not loaded
+1 .. 65     dropped: no ``ready``, no publish, no ``done``
+66          dropped; ``ready`` masked on this clock
+67          dropped: no publish, no ``done``
+68          none: ``done`` high, results new (a soft reset clears them on clock 69)
+==========  ==========================================================================
 
 6.8 Worked examples
 -------------------
@@ -616,7 +639,8 @@ s_pk_value         in   78     three 26-bit R[k], lane p-1 for pair p
 s_pk_prev          in   78     three R[k-1]
 s_pk_next          in   78     three R[k+1]
 s_pk_oor           in   3      bit p-1: pair p's peak at +-146
-busy               out  1      from the load to the publish
+busy               out  1      high on clocks 1 .. 67 of a run (after the load up to the
+                               publish); low from the clock after an abort or soft reset
 ready              out  1      one-clock pulse 2 clocks before ``done`` (clock 66), to
                                ``meas_ctrl``'s ``win_done``
 done               out  1      one-clock pulse: results updated (clock 68)
@@ -726,7 +750,11 @@ bit    field            access  meaning
 20     ADC3_ERR         W1C     sticky: a channel 3 frame was bad
 =====  ===============  ======  =====================================================
 
-STATUS follows ``registers.rst`` section 3 on the clock after an ARM or SOFT_RESET write.
+STATUS follows ``registers.rst`` section 3 on the clock after an ARM or SOFT_RESET write,
+and an ABORT write likewise: from the clock after an ABORT that meets a running
+measurement completes, STATUS reads STATE = IDLE, ARMED, RESULT_VALID, OUT_OF_RANGE and
+RECORD_READY 0 (TRIGGERED, FIRST_CH and PRIMED are kept), one clock before ``meas_ctrl``
+reports it, so that no poll after any command sees the measurement before it.
 
 **IRQ_ENABLE, IRQ_STATUS (0x00C, 0x010).** Bit 0 TRIG (trigger fires), 1 RESULT
 (``ld4_interp`` ``done``), 2 RECORD (record complete), 3 ADC_ERR (a tagged sample with
@@ -792,9 +820,10 @@ BUF_DATA read while armed or with no complete record       PSLVERR, PRDATA 0, in
 CORR_DATA read while armed or with no valid result         PSLVERR, PRDATA 0, index unchanged
 =========================================================  =====================================
 
-"Armed" counts from the clock after an ARM write completes; BUF_DATA and CORR_DATA reads are
-refused from the clock after a SOFT_RESET write completes. Refused accesses have no wait
-state.
+"Armed" counts from the clock after an ARM write completes and ends on the clock after an
+ABORT write completes (when the ABORT meets a running measurement); BUF_DATA and CORR_DATA
+reads are refused from the clock after an ABORT or SOFT_RESET write completes. Refused
+accesses have no wait state.
 
 8.5 Result overrun
 ------------------
@@ -803,6 +832,8 @@ A result set is unread from the clock ``ld4_interp`` publishes it until a read o
 RESULT_LAG or of any Pp_LAG completes, or a soft reset. A publish while the previous set is
 unread sets STATUS.RESULT_OVERRUN. A read that completes on the publish clock returned the
 old set, counts as its read, and leaves the new one unread (``registers.rst`` section 4).
+A soft reset on the publish clock wins: the new set is cleared at once, is not unread and
+sets no overrun.
 
 8.6 Typical use
 ---------------
@@ -956,11 +987,22 @@ ld4_interp_chk      ``done`` exactly 68 clocks and ``ready`` exactly 66 clocks a
                     finishes exactly 17 clocks apart, three times a run; no load while
                     busy; results change only on ``done`` or soft reset; \|d\| <= 2^15;
                     d = 0 when OOR or FLAT; OOR and FLAT never both; L = k x 2^16 + d;
-                    u >= 0 and v >= 0 at an in-range load
+                    u >= 0 and v >= 0 at an in-range load; ``busy`` exactly on clocks
+                    1..67 of a run; the OOR input equal to \|k\| = 146 at the load; FLAT
+                    equal to (not OOR and u + v <= 0) at ``done``; d at ``done`` equal to
+                    an independent evaluation of 6.2 from the published k, a, b, c; ns
+                    always the rounded L x NS_PER_SAMPLE / 2^16 of 6.5
 loran_delay4_chk    the three ``peak`` ``done`` pulses on one clock; ``meas_ctrl``'s
-                    ``win_done`` is ``ld4_interp``'s ``ready``; publish at most 80 clocks
-                    after ``corr``'s last write-back; ``m_adc_start`` period exactly
-                    SAMPLE_DIV
+                    ``win_done`` is ``ld4_interp``'s ``ready``, which comes only in ACQUIRE;
+                    RESULT_VALID rises only after ``ready``; publish at most 80 clocks
+                    after ``corr``'s last write-back, and one for every window not cut by
+                    abort or soft reset; ``m_adc_start`` period exactly SAMPLE_DIV
+ld4_regs_chk        the refusal decision of every setup phase equal to the rules of 8.4
+                    (written from the map, with "armed" and the ABORT and SOFT_RESET
+                    windows of 8.4);
+                    commands exactly those of the accepted CTRL write; locked registers
+                    stable while armed; RESULT_OVERRUN set by, and only by, a publish over
+                    an unread set (8.5); ``irq`` the registered OR of the enabled causes
 unit checkers at    ``adc_if_chk``, ``trig_chk``, ``capbuf_chk``, ``corr_chk``, ``peak_chk``,
 the new parameters  ``meas_ctrl_chk`` and ``apb_slave_chk`` bound to this top's instances, at
                     their widths: the same properties for every channel and lane; in
@@ -988,35 +1030,56 @@ Each property is also concurrent SVA in the checkers. Each proof runs under abou
 12.4 Figures
 ------------
 
-The targets are this page's and the requirements'. None is measured yet:
+The targets are this page's and the requirements'. Results of the top-level tests and the
+flow, each with the make target that measured it; the unit-level rows are measured by their
+unit tests:
 
 =================================================  ===============================================
-figure (target)                                    to be measured by
+figure (target)                                    measured by, result
 =================================================  ===============================================
-first write-back after the strobe (under 16        ``make run-ld4_top_impulse``,
-clocks; design 7), all three pairs                 ``make run-ld4_corr_random``
-293 consecutive write-backs per sweep              ``make run-ld4_top_impulse``,
-                                                   ``make run-ld4_corr_random``
-publish after the last write-back (at most 80      ``make run-ld4_top_impulse``; the 68 clocks
-clocks; design 71)                                 from ``peak``: ``make run-ld4_interp_directed``
-divider clocks per pair (exactly 17)               ``make formal-ld4_interp_div``
-start period (exactly 1136, zero jitter)           ``make run-ld4_top_resets``
-integer lag equal to the model's (at least 95 %    ``make run-ld4_top_stats``
-of pairs), misses printed
-correlation values bit for bit (every case)        every ``ld4_top_*`` test
-interpolated lag bit for bit (every case)          ``make run-ld4_top_frac``,
-                                                   ``make run-ld4_top_stats``
-interpolated-lag error against the true delay,     ``make run-ld4_top_frac``,
-RMS and worst (figure, no target)                  ``make run-ld4_top_stats``
-cell area, worst setup slack at the slow corner    ``make synth BLOCK=loran_delay4``
-(no negative slack at 20 ns)
-layout: routed nets, DRC, setup and hold slack     ``make pnr BLOCK=loran_delay4`` (at release)
+first write-back after the strobe (under 16        ``make run-ld4_top_impulse``: 7 clocks on all
+clocks; design 7), all three pairs                 1324 sweeps; the unit: ``make
+                                                   run-ld4_corr_random``
+293 consecutive write-backs per sweep              ``make run-ld4_top_impulse``: 1324 sweeps of
+                                                   293; the unit: ``make run-ld4_corr_random``
+publish after the last write-back (at most 80      ``make run-ld4_top_impulse``: 71 clocks, both
+clocks; design 71)                                 runs; the 68 clocks from ``peak``: ``make
+                                                   run-ld4_interp_directed``
+divider clocks per pair (exactly 17)               ``make formal-ld4_interp_div``: proven
+start period (exactly 1136, zero jitter)           ``make run-ld4_top_resets``: 1136 clocks over
+                                                   4313 periods across hard and soft resets
+integer lag equal to the model's (at least 95 %    ``make run-ld4_top_stats``: 24 of 24 pairs
+of pairs), misses printed                          (100 %), no miss
+correlation values bit for bit (every case)        every ``ld4_top_*`` test: the three pairs'
+                                                   879 values of every case equal
+interpolated lag bit for bit (every case)          ``make run-ld4_top_frac``: 6 of 6 pairs;
+                                                   ``make run-ld4_top_stats``: 24 of 24
+interpolated-lag error against the true delay,     ``make run-ld4_top_frac``: RMS 0.035, worst
+RMS and worst (figure, no target)                  0.064 samples (6 pairs); ``make
+                                                   run-ld4_top_stats`` (noisy): RMS 0.087, worst
+                                                   0.205 samples (24 pairs)
+cells and area                                     ``make synth BLOCK=loran_delay4``: 20 047
+                                                   standard cells, 2 930 flops, 0.317 mm2; with
+                                                   the seven macros (0.601 mm2) 0.918 mm2
+worst setup slack at the slow corner (no negative  floorplan stage after ``make synth``
+slack at 20 ns)                                    (``make floorplan BLOCK=loran_delay4``), ideal
+                                                   clock, no wires: +9.43 ns (an ``m_adc_sdata``
+                                                   pin to its synchronizer, 10 ns input delay);
+                                                   worst register-to-register path 7.90 ns
+                                                   (+11.61 ns), the record macro's 7.25 ns read
+                                                   to PRDATA; in ``corr`` 6.53 ns, in
+                                                   ``ld4_interp`` 6.21 ns
+layout: routed nets, DRC, setup and hold slack     ``make pnr BLOCK=loran_delay4``: not run yet
+                                                   (at release)
 =================================================  ===============================================
 
 ``make lint-loran_delay4`` and ``make elab-loran_delay4`` join ``make lint`` and ``make elab``.
 ``make synth`` runs once on this top to find long paths (the three lanes, the divider, the
 nanosecond multiply); a path that misses 20 ns at the slow corner is pipelined in the RTL,
-and the schedule of 6.6 and the targets above are updated with it.
+and the schedule of 6.6 and the targets above are updated with it. None missed: every
+register-to-register path is under 8 ns before placement, so no stage was added. The
+floorplan's hold check at the macro inputs (-0.97 ns, ideal clocks) is the one
+``loran_delay``'s layout repairs after clock-tree synthesis (``spec.rst`` section 14).
 
 The parabola through three correlation values is biased for band-limited signals: the
 error depends on the signal's bandwidth and on where the true delay falls between two

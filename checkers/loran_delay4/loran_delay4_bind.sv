@@ -1,0 +1,20 @@
+// Binds the cross-unit checker to the loran_delay4 top level, on the wires between its units.
+bind loran_delay4 loran_delay4_chk #(
+    .SAMPLE_DIV(SAMPLE_DIV),
+    .NUM_PAIRS (NUM_PAIRS)
+) u_loran_delay4_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_adc_start  (m_adc_start),
+    .meas_abort   (meas_abort),
+    .soft_reset   (soft_reset),
+    .meas_win_done(u_meas_ctrl.win_done),
+    .meas_state   (meas_state),
+    .result_valid (result_valid),
+    .acc_wr_valid (acc_wr_valid),
+    .acc_wr_index (acc_wr_index),
+    .win_done     (win_done),
+    .pk_done      (pk_done),
+    .interp_ready (interp_ready),
+    .interp_done  (interp_done)
+);

@@ -32,6 +32,8 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | qe_count | quad_enc axis | POS changes by at most one count (POS_STEP) per filtered sample unless a command or an index reset acts; a step needs a sample tick; never a count on an illegal transition | one axis, pins, ticks and configuration free | smtbmc yices, k-induction | proven (about 1 s) |
 | qe_cmp | quad_enc axis | one compare match and one `cmp_out` pulse per crossing: a match exactly when the previous step landed on the enabled compare value; `cmp_out` the registered OR | as qe_count | smtbmc yices, k-induction | proven (about 1 s) |
 | qe_apb | quad_enc | PSLVERR exactly on the rules of doc/quad_enc.rst section 5.4; no wait state; PRDATA 0 on writes and errors | NUM_AXES 2, APB4 master rules | smtbmc yices, k-induction | proven (about 2 s) |
+| ld4_corr_sweep | corr at NUM_PAIRS 3, SRAM wrappers | corr's sweep properties (row corr) for the 80-bit lag word of the three pairs; both macros of a bank on the same request, address and write enable; a write stores the whole lag word with zero padding; never both banks written on one clock | as corr; the macros are blackboxes cut into free outputs | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| ld4_interp_div | ld4_interp | the shared divider loaded on the schedule's clocks, three times a run, and finished exactly 17 clocks after each load; `ready` exactly 66 and `done` exactly 68 clocks after a load that no abort or soft reset cut, never otherwise; `busy` on clocks 1..67; no publish after an abort or soft reset in the run; results change only on a publish or soft reset | every input free, peak done pulses included, hard reset at any time | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 
 The adc_if proof was also run at SAMPLE_DIV 768 with LEAD_BITS 16 and at LEAD_BITS 0
 (`read_slang -G`): both proven. abc pdr did not close adc_if within 300 s; k-induction
