@@ -1,0 +1,452 @@
+#!/usr/bin/env python3
+"""Stimulus for loran_delay4's top-level tests: waveforms and plans in tests/cases/loran_delay4.
+
+Each test gets <test>.hex (one token per sample period, the 12-bit code of channel c in bits
+12c+11:12c) and <test>.plan (the bench's operations in time order, run through ld4_model.py
+for the expected values). Fractional delays are band-limited: the burst is low-passed and
+delayed by a linear phase in the FFT domain, exact for a band-limited signal. Fixed seeds;
+run from the repository root:
+    python3 tests/loran_delay4/gen_ld4_cases.py [test ...]
+"""
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+import gen_cases as gc  # noqa: E402
+import ld4_model as l4  # noqa: E402
+import loran_model as lm  # noqa: E402
+
+CASES_DIR = os.path.join(HERE, "..", "cases", "loran_delay4")
+HEADER = ("made by tests/loran_delay4/gen_ld4_cases.py (fixed seeds); remake with "
+          "python3 tests/loran_delay4/gen_ld4_cases.py")
+CH_ALL = 0xF
+# Tests whose checks do not depend on the period run at the shortest legal SAMPLE_DIV
+# (test.mk builds them so): the sample stream and every checked value but the nanoseconds
+# and CONFIG are counted in samples, and the model scales those with the build.
+CORNERS_SAMPLE_DIV = 768
+IRQ_ALL = 0xF
+NO_DELAY = 0x80000000  # true-delay word of a case with none (silence, tones)
+PULSE_LEAD = 200  # samples of the pulse buffer before the burst's onset: > MAX_LAG
+PULSE_SPAN = 1024  # pulse buffer, long enough that the circular shift never wraps
+BAND_EDGES = (0.30, 0.42)  # cycles per sample: pass below, raised-cosine taper, stop above
+
+
+def delayed_bursts(delays, amplitude=90.0, tau=25.0, freq=0.07):
+    """One band-limited decaying burst, delayed by each of `delays` (samples, fractional
+    allowed) through a linear phase exp(-j 2 pi f delay) on its spectrum."""
+    buffer = np.zeros(PULSE_SPAN)
+    shape = gc.burst(amplitude, tau, freq)
+    buffer[PULSE_LEAD:PULSE_LEAD + len(shape)] = shape
+    spectrum = np.fft.rfft(buffer)
+    f = np.fft.rfftfreq(PULSE_SPAN)
+    low, high = BAND_EDGES
+    taper = np.clip((high - f) / (high - low), 0.0, 1.0)
+    spectrum *= 0.5 - 0.5 * np.cos(np.pi * taper)
+    return [np.fft.irfft(spectrum * np.exp(-2j * np.pi * f * d), PULSE_SPAN) for d in delays]
+
+
+class Builder(gc.Builder):
+    """Grows one test: segments of four-channel waveform between hard resets and the plan.
+    loran_delay's builder gives the segment bookkeeping and the plan; the waveform has four
+    channels here and the model is loran_delay4's."""
+
+    def __init__(self, name, seed, sample_div=lm.SAMPLE_DIV, mode="directed"):
+        self.name = name
+        self.sample_div = sample_div
+        self.rng = np.random.default_rng(seed)
+        self.ops = [["mode", mode]]
+        self.done_tokens = []
+        self.case_id = 0
+        self.cases = []
+        self.new_segment(None)
+
+    # ---- waveform --------------------------------------------------------------------
+    def new_segment(self, reset_op):
+        self.segment_offset = sum(len(t) for t in self.done_tokens)
+        self.v = np.zeros((l4.NUM_CHANNELS, 0))
+        fields = reset_op if reset_op is not None else ["segment"]
+        self.ops.append([str(f) for f in fields] + [str(self.segment_offset), "0"])
+        self.segment_op = self.ops[-1]
+        self.prime_start = 0
+        self.free_at = 0
+
+    def length(self):
+        return self.v.shape[1]
+
+    def extend_to(self, count, sigma=2.0):
+        extra = count - self.length()
+        if extra > 0:
+            self.v = np.concatenate([self.v, self.rng.normal(0, sigma, (l4.NUM_CHANNELS, extra))],
+                                    axis=1)
+
+    def add(self, channel, start, values):
+        self.extend_to(start + len(values))
+        self.v[channel, start:start + len(values)] += values
+
+    def segment_tokens(self):
+        tokens = np.zeros(self.length(), dtype=np.int64)
+        for c in range(l4.NUM_CHANNELS):
+            tokens |= gc.to_codes(self.v[c]) << (12 * c)
+        return tokens
+
+    def run_model(self):
+        self.segment_op[-1] = str(self.length())
+        return l4.run_model(self.ops, self.all_tokens(), self.sample_div)
+
+    # ---- plan ------------------------------------------------------------------------
+    def config(self, n, level_hyst_shift=(32, 8, 4), holdoff=0, pretrig=256, window=1024,
+               ch_en=CH_ALL, irq_enable=IRQ_ALL):
+        self.extend_to(n + 1)
+        self.op("config", n, hex(gc.thresh(*level_hyst_shift)), holdoff, pretrig, window,
+                hex(ch_en << 8), hex(irq_enable))
+        self.cfg = dict(holdoff=holdoff, pretrig=pretrig, window=window)
+
+    def enable_sample(self, a0):
+        return max(a0 + max(self.cfg["holdoff"], self.cfg["pretrig"]),
+                   self.prime_start + lm.PRIME_SAMPLES)
+
+    def measure(self, delays=None, dump=0):
+        """Close a measurement: run the model to its end, trim the waveform after the
+        readback. `delays` are the true delays of pairs 1..3 in samples, None for a signal
+        with no delay to measure."""
+        case_id = self.case_id
+        self.case_id += 1
+        words = [hex(NO_DELAY)] * l4.NUM_PAIRS if delays is None else \
+            [round(d * 2**l4.FRAC_BITS) for d in delays]
+        self.op("measure", case_id, dump, *words)
+        case = self.run_model().cases[-1]
+        end = case["end"] + lm.READBACK_PERIODS + 4
+        self.extend_to(end)
+        self.v = self.v[:, :end]
+        self.free_at = case["end"] + lm.READBACK_PERIODS
+        self.cases.append(case)
+        return case
+
+    def impulse_case(self, delays, sigma=2.0, gains=(1.0, 0.85, 0.9, 0.8), offset=0,
+                     amplitude=90.0, **cfg):
+        """The same band-limited burst on the four channels, channel p (p = 1..3) delayed by
+        delays[p - 1] samples against channel 0, in a measurement of its own."""
+        n_cfg = self.free_at
+        self.extend_to(n_cfg, sigma)
+        self.config(n_cfg, **cfg)
+        a0 = n_cfg + 1
+        self.add_impulse(self.enable_sample(a0) + offset, delays, sigma, gains, amplitude)
+        self.op("arm", a0, 0)
+        return self.measure(delays)
+
+    def add_impulse(self, first, delays, sigma=2.0, gains=(1.0, 0.85, 0.9, 0.8),
+                    amplitude=90.0, tail=lm.BUF_DEPTH + 400):
+        """Bursts whose earliest onset comes at or after sample `first`."""
+        onset = first + int(np.ceil(max(0.0, -min(delays)))) + 4
+        self.extend_to(onset + tail + int(max(0, max(delays))), sigma)
+        for c, values in enumerate(delayed_bursts([0.0] + list(delays), amplitude)):
+            self.add(c, onset - PULSE_LEAD, gains[c] * values)
+        return onset
+
+    def trigger_of(self, a0, last):
+        """The trigger sample of a measurement armed at a0, from the model run to `last`."""
+        self.op("at", last)
+        model = self.run_model()
+        self.ops.pop()
+        if not model.triggered or model.trig_time < a0:
+            raise SystemExit(f"{self.name}: no trigger between {a0} and {last}")
+        return model.trig_time
+
+    def hard_reset(self, n, phase, low):
+        self.extend_to(n + 1)
+        self.close_segment()
+        self.new_segment(["hardreset", n, phase, low])
+
+    def write(self, extra_ops=()):
+        self.close_segment()
+        tokens = np.concatenate(self.done_tokens)
+        os.makedirs(CASES_DIR, exist_ok=True)
+        base = os.path.join(CASES_DIR, self.name)
+        with open(base + ".hex", "w") as wave:
+            wave.write(f"// {self.name} waveform: {HEADER}\n")
+            wave.write("// one token per sample period: code of channel c in bits 12c+11:12c\n")
+            for start in range(0, len(tokens), 12):
+                wave.write(" ".join(f"{int(t):012x}" for t in tokens[start:start + 12]) + "\n")
+        with open(base + ".plan", "w") as plan:
+            plan.write(f"# {self.name} plan: {HEADER}\n")
+            plan.write("# operations in time order; sample numbers count from the last hard "
+                       "reset\n")
+            for op in self.ops + list(extra_ops):
+                plan.write(" ".join(op) + "\n")
+            plan.write("end\n")
+        l4.run_model(self.ops, tokens, self.sample_div)  # the finished plan must run
+        print(f"{self.name}: {len(tokens)} samples, {len(self.cases)} measurements")
+
+
+# ---- tests ---------------------------------------------------------------------------
+def ld4_top_impulse():
+    b = Builder("ld4_top_impulse", 401)
+    b.impulse_case((37, -53, 0))
+    b.impulse_case((120, -97, -130), holdoff=150, pretrig=100, window=300,
+                   level_hyst_shift=(40, 12, 3))
+    b.write()
+
+
+def ld4_top_frac():
+    b = Builder("ld4_top_frac", 402)
+    b.impulse_case((10.25, -20.5, 3.75))
+    b.impulse_case((-0.3, 47.6, -131.2), sigma=3.0, pretrig=200, window=800)
+    b.write()
+
+
+def ld4_top_corners():
+    b = Builder("ld4_top_corners", 403, sample_div=CORNERS_SAMPLE_DIV)
+    # Delays of exactly +146 and -146 on pairs 1 and 2, all four channels clipped at full
+    # scale.
+    b.impulse_case((146, -146, 30), amplitude=400.0, gains=(1.0, 1.0, 1.0, 1.0))
+    # Silence (every code mid-scale, R = 0 everywhere) by software trigger: FLAT.
+    n_cfg = b.free_at
+    b.extend_to(n_cfg)
+    # PRETRIG above 292: the window's first history sample is already silent.
+    b.config(n_cfg, pretrig=400, window=300)
+    quiet_from = n_cfg + 1
+    b.extend_to(quiet_from + lm.BUF_DEPTH + 400)
+    b.v[:, quiet_from:] = 0.0
+    b.op("arm", quiet_from, 0)
+    b.op("swtrig")
+    b.measure()
+    # Tones of known frequency on the four channels, software trigger, spectrum checked.
+    n_cfg = b.free_at
+    b.extend_to(n_cfg)
+    b.config(n_cfg, pretrig=1024, window=1024, ch_en=0)
+    freqs = (1000.0, 2500.0, 4000.0, 6500.0)
+    t = np.arange(lm.BUF_DEPTH + 1600)
+    for c, freq in enumerate(freqs):
+        b.add(c, n_cfg + 1, 60.0 * np.sin(2 * np.pi * freq / lm.SAMPLE_RATE * t + c))
+    b.op("arm", n_cfg + 1, 0)
+    b.op("swtrig")
+    b.op("tone", b.case_id, *freqs)
+    b.measure(dump=1)
+    b.write()
+
+
+def ld4_top_resets():
+    b = Builder("ld4_top_resets", 404)
+    # Hard reset in the middle of a frame while armed, then a measurement after it.
+    b.config(0, pretrig=300)
+    b.op("arm", 1, 0)
+    b.hard_reset(40, 30, 7)
+    b.impulse_case((-75, 9, 133))
+    # Soft reset in the middle of a frame while waiting for the trigger: that frame is
+    # repeated on all four channels with their sticky errors, the history re-primes.
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=300)
+    b.op("arm", n_cfg + 1, 0)
+    cut = n_cfg + 60
+    b.op("softreset", cut, 30)
+    b.op("at", cut + 2)
+    for name in ("STATUS", "IRQ_STATUS", "P1_LAG", "P2_FRAC", "P3_NS", "TRIG_TIME", "LIVE",
+                 "LIVE_HI"):
+        b.op("apb", 0, hex(l4.REG[name]), 0, 0)
+    b.op("apb", 1, hex(l4.REG["STATUS"]), hex(0x1F0000), 0xF)
+    b.op("apb", 1, hex(l4.REG["IRQ_STATUS"]), 0xF, 0xF)
+    # A soft reset between the publish and the next frame, then re-arm and measure.
+    soft = cut + 4
+    b.extend_to(soft + 1)
+    b.op("softreset", soft, l4.REG_PHASE)
+    b.prime_start = soft + 1
+    b.free_at = soft + 1
+    # Bad leading bits on channels 2, 3 and 0 before the trigger: each repeats its previous
+    # sample in the stream and the record, and sets its own sticky bit.
+    for channel, frame, pattern in ((2, 60, 0x1), (3, 130, 0x8), (0, 200, 0x6)):
+        b.op("badlead", channel, soft + frame, hex(pattern))
+    b.impulse_case((55, -140, 0.5))
+    b.write()
+
+
+ROUND_SPACING = 45  # samples from an ABORT to the next ARM: the detectors have released
+
+
+def abort_round(b, a0, phase_at, delays=(2, -3, 5)):
+    """ARM, an impulse, ABORT on a chosen edge, then the registers read back."""
+    b.op("arm", a0, 0)
+    b.add_impulse(a0 + 3, delays, tail=80)
+    trig = b.trigger_of(a0, a0 + 30)
+    n, phase = phase_at(trig)
+    b.op("abort", n, phase)
+    b.op("at", n + 1)
+    for name in ("STATUS", "IRQ_STATUS", "P1_LAG", "P1_FRAC", "P2_DELTA", "P3_NS", "P3_FLAGS",
+                 "CORR_DATA", "BUF_DATA"):
+        b.op("apb", 0, hex(l4.REG[name]), 0, 0)
+    b.op("apb", 1, hex(l4.REG["IRQ_STATUS"]), 0xF, 0xF)
+    b.free_at = n + 2
+    return n + ROUND_SPACING
+
+
+def ld4_top_aborts():
+    b = Builder("ld4_top_aborts", 405, sample_div=CORNERS_SAMPLE_DIV)
+    # ABORT on each clock around the trigger sample's entry to trig, once primed.
+    short = dict(pretrig=0, window=8)
+    b.config(lm.PRIME_SAMPLES, **short)
+    a0 = lm.PRIME_SAMPLES + 1
+    for phase in range(62, 81):
+        a0 = abort_round(b, a0, lambda trig, phase=phase: (trig, phase))
+    b.free_at = a0
+    b.impulse_case((-44, 101, -7))
+    # ABORT around the last sweep's end, the peak, the interpolation run and the publish.
+    b.config(b.free_at, **short)
+    a0 = b.free_at + 1
+    phases = list(range(368, 379)) + list(range(384, 433, 6)) + list(range(438, 449))
+    for phase in phases:
+        a0 = abort_round(b, a0, lambda trig, phase=phase: (trig + 7, phase))
+    b.free_at = a0
+    b.impulse_case((0, -146, 146))
+    b.write()
+
+
+def ld4_top_regs():
+    b = Builder("ld4_top_regs", 406)
+
+    def read(name_or_addr):
+        addr = l4.REG[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        b.op("apb", 0, hex(addr), 0, 0)
+
+    def write(name_or_addr, data, strb=0xF):
+        addr = l4.REG[name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+        b.op("apb", 1, hex(addr), hex(data), hex(strb))
+
+    b.extend_to(20)
+    b.op("at", 10)
+    # Reset values, the ID and CONFIG words, every mapped register.
+    for addr in sorted(set(l4.REG.values()) - {l4.REG["BUF_DATA"], l4.REG["CORR_DATA"]}):
+        read(addr)
+    # Unmapped and misaligned offsets, read and write.
+    for addr in (0x058, 0x05C, 0x07C, 0x0E0, 0x0FC, 0x100, 0x7F0, 0xFFC, 0x001, 0x006, 0x082,
+                 0x0A3):
+        read(addr)
+        write(addr, 0xFFFFFFFF)
+    # Writes to read-only registers.
+    for name in ("ID", "RESULT_LAG", "PEAK_VALUE", "PEAK_PREV", "PEAK_NEXT", "TRIG_TIME",
+                 "SAMPLE_COUNT", "LIVE", "BUF_DATA", "CORR_DATA", "LIVE_HI", "CONFIG"):
+        write(name, 0x12345678)
+    for pair in range(1, l4.NUM_PAIRS + 1):
+        for field in l4.PAIR_FIELDS:
+            write(f"P{pair}_{field}", 0xFFFFFFFF)
+    # Value checks, with byte strobes merged before the check.
+    b.op("at", 12)
+    for name, value, strb in (("WINDOW", 0, 0xF), ("WINDOW", 1025, 0xF), ("WINDOW", 0x10000, 0xF),
+                              ("WINDOW", 0xFF10, 0x1), ("WINDOW", 0x200, 0x2),
+                              ("WINDOW", 1024, 0xF), ("PRETRIG", 2048, 0xF),
+                              ("PRETRIG", 0x7FF, 0x3), ("PRETRIG", 256, 0xF),
+                              ("THRESH", 0x40800, 0xF), ("THRESH", 0x42020, 0xF),
+                              ("THRESH", 0x4001F, 0x1), ("THRESH", 0x40820, 0xF),
+                              ("HOLDOFF", 0xABCD1234, 0xF), ("HOLDOFF", 0, 0xC),
+                              ("BUF_INDEX", 2048, 0xF), ("BUF_INDEX", 2047, 0xF),
+                              ("CORR_INDEX", 879, 0xF), ("CORR_INDEX", 878, 0xF),
+                              ("CORR_INDEX", 0x1FF, 0x2), ("IRQ_ENABLE", 0xFF, 0xF),
+                              ("CTRL", 0xFFFF0000, 0xC), ("CTRL", 0x0310, 0x2)):
+        write(name, value, strb)
+        read(name)
+    # Readback with no record and no result.
+    read("BUF_DATA")
+    read("CORR_DATA")
+    write("CTRL", 0xF00)
+    write("HOLDOFF", 0)
+    write("BUF_INDEX", 0)
+    write("CORR_INDEX", 0)
+    # Locked while armed; CTRL never refused; readback refused while armed.
+    b.config(b.length(), pretrig=256, window=1024)
+    a0 = b.length()
+    b.op("arm", a0, 0)
+    b.add_impulse(b.enable_sample(a0), (12, -34, 56))
+    b.op("at", a0 + 5)
+    for name, value in (("THRESH", 0x40820), ("HOLDOFF", 3), ("PRETRIG", 10), ("WINDOW", 5)):
+        write(name, value)
+        read(name)
+    read("BUF_DATA")
+    read("CORR_DATA")
+    read("STATUS")
+    write("CTRL", 0xF10)
+    write("CTRL", 0xF00)
+    b.measure((12, -34, 56))
+    # CORR_INDEX over the three pairs and its wrap; BUF_INDEX wrap.
+    b.op("at", b.free_at)
+    for index in (292, 293, 585, 586, 877):
+        write("CORR_INDEX", index)
+        read("CORR_DATA")
+        read("CORR_DATA")
+        read("CORR_INDEX")
+    write("CORR_INDEX", 878)
+    read("CORR_DATA")
+    read("CORR_INDEX")
+    write("BUF_INDEX", 2047)
+    read("BUF_DATA")
+    read("BUF_INDEX")
+    # A complete record and result: readable, then refused from the access after a
+    # SOFT_RESET write; an ARM write locks from the next access on, an ABORT write unlocks
+    # from the next access on.
+    read("BUF_DATA")
+    read("CORR_DATA")
+    write("CTRL", 0xF00 | lm.CTRL_SOFT_RESET)
+    read("BUF_DATA")
+    read("CORR_DATA")
+    read("STATUS")
+    write("CTRL", 0xF00 | lm.CTRL_ARM)
+    write("WINDOW", 100)
+    read("STATUS")
+    write("CTRL", 0xF00 | lm.CTRL_ABORT)
+    read("STATUS")
+    write("WINDOW", 100)
+    read("WINDOW")
+    write("WINDOW", 1024)
+    b.op("at", b.free_at + 2)
+    read("STATUS")
+    read("SAMPLE_COUNT")
+    b.prime_start = b.free_at + 1
+    b.free_at += lm.PRIME_SAMPLES + 4
+    # Result overrun: two publishes with no lag read between, ended by ABORT after the
+    # publish; cleared through STATUS; a read of any pair's LAG counts as the read.
+    b.config(b.free_at + 1, pretrig=0, window=8)
+    a0 = b.free_at + 2
+    for alias in (None, "P2_LAG", "RESULT_LAG", "P3_LAG"):
+        b.op("arm", a0, 0)
+        b.add_impulse(a0 + 3, (1, 2, 3), tail=80)
+        trig = b.trigger_of(a0, a0 + 30)
+        b.op("abort", trig + 8, 100)
+        b.op("at", trig + 8)
+        read("STATUS")
+        if alias:
+            read(alias)
+        write("STATUS", 1 << l4.OVERRUN_BIT)
+        read("STATUS")
+        read("IRQ_STATUS")
+        write("IRQ_STATUS", 0xF)
+        a0 = trig + 70
+    b.write()
+
+
+def ld4_top_stats():
+    b = Builder("ld4_top_stats", 407, sample_div=CORNERS_SAMPLE_DIV, mode="stats")
+    for _ in range(8):
+        delays = tuple(float(d) for d in np.round(b.rng.uniform(-120, 120, 3), 4))
+        gains = (1.0,) + tuple(b.rng.uniform(0.6, 1.0, 3))
+        b.impulse_case(delays, sigma=float(b.rng.uniform(3.0, 7.0)), gains=gains,
+                       amplitude=float(b.rng.uniform(60, 100)),
+                       pretrig=int(b.rng.integers(150, 600)),
+                       window=int(b.rng.integers(400, 1025)))
+    b.write()
+
+
+GENERATORS = (ld4_top_impulse, ld4_top_frac, ld4_top_corners, ld4_top_resets, ld4_top_aborts,
+              ld4_top_regs, ld4_top_stats)
+
+
+def main():
+    wanted = sys.argv[1:]
+    for generator in GENERATORS:
+        if not wanted or generator.__name__ in wanted:
+            generator()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
