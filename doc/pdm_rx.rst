@@ -131,11 +131,12 @@ block is stopped or the running phase counter wraps (phase DIV-1 before E). At E
 
 - EN = 1 (restart): the active settings DIV, CAPT_A, CAPT_B, R and D are loaded from the
   registers (values held in the clock before E), every channel's filter state is cleared,
-  a sample set in progress is abandoned (its ``m_valid`` never comes), the period counter
+  a sample set in progress is abandoned (its ``m_valid`` never comes; a set due at E itself,
+  V(m) = E, is abandoned too: no ``m_valid``, ``m_ch`` unchanged, no FIFO push), the period counter
   and the window counter restart, and the phase counter is 0: E is E_r(0), the first PDM
   period begins and ``m_pdm_clk`` rises.
 - EN = 0 (stop): ``m_pdm_clk`` stays low, filter state is cleared, a set in progress is
-  abandoned. The FIFO keeps its contents.
+  abandoned (a set due at E as well). The FIFO keeps its contents.
 
 PDM_CLK and DECIM read back a written value at once; the datapath runs on the active
 copies until E. A second request before E replaces the first; the action follows EN at E.
@@ -212,9 +213,12 @@ Equivalently c[m] = sum over j = 0 .. 5(R-1) of h_cic[j] x[mR + R - 1 - j], with
 **Why order 5.** The CIC alone sets the attenuation of the bands that fold onto the
 passband when it decimates. At the 48 kHz-class setting (D = 2) the passband edge 0.4 fs_out
 is 0.2 of the CIC output rate f_c, and the first band folding onto it lies at 0.8 f_c:
-order 5 attenuates it by 60.4 dB relative to the passband (with the FIR's band-edge
-response, section 5.3), order 4 by 48 dB only, short of the 60 dB target. Order 5 is the
-lowest that meets it; order 6 would add 7 bits to every register.
+order 5 attenuates it by CIC(0.8 f_c) / CIC(0.2 f_c) = 60.2 dB relative to the passband edge
+it lands on, 60.6 dB with FIR2's edge taper (section 5.3), order 4 by 48 dB only, short of
+the 60 dB target. Order 5 is the lowest that meets it; order 6 would add 7 bits to every
+register. No FIR can add to this figure beyond its own taper at the edge (at most the
+0.5 dB of the ripple budget): the same 60.2 dB bounds the attenuation at 1.6 fs_out, where
+FIR2 repeats its passband edge about f_c.
 
 5.2 Scaling to the FIR input
 ----------------------------
@@ -228,7 +232,8 @@ lowest that meets it; order 6 would add 7 bits to every register.
 x_f is 24-bit signed, ``|x_f| <= 2^22`` (round half up cannot pass 2^22 because
 ``c[m] <= 2^(5B)``).
 Full scale (all ones, x = +1) gives x_f = R^5 / 2^S: 2^22 for R a power of two of 32 or more,
-about 2^17.75 for R = 71 (71^5 / 2^13 = 220242.8, rounded to 220243).
+about 2^17.75 for R = 71 (71^5 / 2^13 = 220242.8, rounded to 220243) and about 2^19.13 for
+R = 43 (43^5 / 2^8 = 574251.7, rounded to 574252).
 
 5.3 FIR
 -------
@@ -241,61 +246,85 @@ One linear-phase FIR per decimation, 18-bit signed coefficients with 16 fraction
    y_f = (sum over t = 0..T-1 of h[t] x_f[m - t]  +  2^15) >>> 16          (x_f[m'] = 0 for m' < m0)
 
 - D = 1: table FIR1, T = 32 taps; an output for every window m (m >= m0).
-- D = 2: table FIR2, T = 48 taps; an output only for odd m (m = 1, 3, 5, ... counted from
+- D = 2: table FIR2, T = 56 taps; an output only for odd m (m = 1, 3, 5, ... counted from
   the restart): output set j is window 2j + 1. x_f enters the FIR for every window.
 
-The sum is exact (44-bit accumulator; ``sum |h|`` is 6.964 for FIR1 and 2.368 for FIR2, so
+The sum is exact (44-bit accumulator; ``sum |h|`` is 6.585 for FIR1 and 2.901 for FIR2, so
 ``|sum| < 2^41``); y_f is 26-bit signed, ``|y_f| < 2^25``, never saturated.
 
 Both tables are symmetric, h[t] = h[T-1-t]; the first half is given, t = 0 upwards.
 
 FIR1 (D = 1, T = 32), h[0..15]::
 
-      179    -690    1430   -2562    3956   -5488    6826   -7545
-     7082   -4797       1    8021  -19993   36510  -56635   66473
+       36    -449    1119   -2107    3426   -4892    6267   -7100
+     6893   -4986     726    6648  -17896   33846  -54076   65313
 
-FIR2 (D = 2, T = 48), h[0..23]::
+FIR2 (D = 2, T = 56), h[0..27]::
 
-       -5      12      43      -5    -107     -14     223      66
-     -412    -177     695     382   -1103    -735    1675    1328
-    -2484   -2351    3686    4318   -5686   -9339    9158   33600
+      115    -235    -481      64     849      78   -1264    -381
+     1758     908   -2100   -1594    2268    2453   -2022   -3296
+     1329    4013      -7   -4276   -1914    3794    4568   -1825
+    -8058   -3689   12877   28836
 
 **Method.** Each table is a near-minimax linear-phase design: weighted least squares on a
-dense frequency grid with Lawson's iterative reweighting (80 iterations), done in NumPy.
-The CIC response used is the limit of large R, (sin(pi f) / (pi f))^5 with f in units of
-the CIC output rate; for R >= 16 it differs from the exact response by less than 0.05 dB
-in the passband, so one table serves every R.
+dense grid (8000 points over 0 .. 0.5 f_c) with Lawson's iterative reweighting (100
+iterations) and the DC gain held at exactly 1, against the exact CIC response of its design
+setting (R = 71 for FIR1, R = 43 for FIR2). ``doc/pdm_rx_fir_design.py`` (NumPy) makes both
+tables and prints them with the figures below; the RTL table is written by hand from it.
+The weight of each band is the inverse of its tolerance:
 
-========  =====================================================  ========================
-table     bands (f in units of the FIR input rate f_c)           weights
-========  =====================================================  ========================
-FIR1      pass 0 .. 0.4: desired 1 / CIC(f)                       pass: CIC(f); stop 0.02
-          stop 0.48 .. 0.5: desired 0
-FIR2      pass 0 .. 0.2: desired 10^(-0.25 (f / 0.2)^4 / 20)      pass: CIC(f); stop 10
-          / CIC(f); stop 0.3 .. 0.5: desired 0
-========  =====================================================  ========================
+========  ===============================================================  =================
+table     bands (f in units of the FIR input rate f_c)                     tolerance
+========  ===============================================================  =================
+FIR1      pass 0 .. 0.4: desired 10^(-0.4 (f / 0.4)^4 / 20) / CIC(f)       +-0.03 dB of
+                                                                           CIC x FIR
+          stop 0.48 .. 0.5: desired 0                                      0.115 (gain bound)
+FIR2      pass 0 .. 0.2: desired 10^(-0.36 (f / 0.2)^32 / 20) / CIC(f)     +-0.07 dB of
+                                                                           CIC x FIR
+          image 0.2 .. 0.3: CIC(1 - f) H(f), the product at 2 - 2f fs_out  60.47 dB below 1
+          stop 0.3 .. 0.5: max(CIC(f), CIC(1 - f)) H(f)                    64.5 dB below 1
+========  ===============================================================  =================
 
-Then the taps were scaled to sum 1, rounded to 16 fraction bits, and the rounding residue
-put on the two centre taps so that each table sums to exactly 65536. FIR2's passband is
-tapered by 0.25 dB at its edge on purpose: it gives 0.25 dB of margin on the first CIC alias
-(60.4 dB instead of 60.2 dB, section 5.1) while staying inside the +-0.5 dB ripple budget
-with 0.25 dB to spare. FIR1 has no stopband of its own: at D = 1 nothing is decimated after
-it, and the 0.48..0.5 band only keeps its gain above 0.4 f_c from growing.
+Then the taps were rounded to 16 fraction bits, and the rounding residue put on the two
+centre taps so that each table sums to exactly 65536.
 
-Design figures (computed from the tables and the exact CIC response, not measured):
+FIR2's transition band 0.2 .. 0.3 f_c comes back about f_c, at 1.4 .. 1.6 fs_out, where the
+CIC alone gives only 43 .. 63 dB: the *image* band carries the CIC's attenuation at 1 - f
+as its weight, so the table keeps the product there at the level its passband edge
+gives at 1.6 fs_out. That level is fixed by the CIC: the passband edge 0.2 f_c seen at
+0.8 f_c is CIC(0.8) / CIC(0.2) = 60.2 dB down, plus the FIR's own taper at the edge.
+FIR2's passband is therefore tapered by 0.36 dB at its edge, steeply (f^32), and FIR1's by
+0.4 dB (f^4): FIR1's taper passes less of the modulator's shaped noise, which rises
+steeply towards 0.4 fs_out (about +0.3 dB of SNR at the default setting, section 11.4);
+both stay inside the +-0.5 dB ripple budget. FIR1 has no stopband of its own: at D = 1
+nothing is decimated after it, and the 0.48..0.5 band only keeps its gain above 0.4 f_c
+from growing. Fifty-six taps is the most the MAC schedule takes at DIV x R = 256 with four
+channels (section 6); 48 taps leave the image band at 59.7 .. 60.0 dB.
+
+Design figures (computed by ``doc/pdm_rx_fir_design.py`` from the rounded tables and the
+exact CIC response, not measured):
 
 =================================================  ====================  ====================
-figure                                             D = 1, R = 71         D = 2, R = 32
+figure                                             D = 1, R = 71         D = 2, R = 43
 =================================================  ====================  ====================
-passband ripple 0 .. 0.4 fs_out (CIC x FIR)        -0.001 .. +0.028 dB   -0.255 .. +0.000 dB
-attenuation from 0.6 fs_out up (FIR decimation)    (no decimation)       88.8 dB
-worst band folding onto 0 .. 0.4 fs_out at the     17.6 dB (a figure,    60.4 dB
-CIC decimation                                     not a target)
+passband ripple 0 .. 0.4 fs_out (CIC x FIR)        -0.419 .. +0.018 dB   -0.438 .. +0.072 dB
+attenuation from 0.6 fs_out to the PDM Nyquist     (no decimation)       60.23 dB (at 1.52
+frequency                                                                fs_out)
+attenuation 0.6 .. 1.4 fs_out (every band folding  (no decimation)       63.97 dB
+onto the passband at the FIR decimation)
+attenuation 1.4 .. 1.6 fs_out (FIR2's image)       (no decimation)       60.23 dB
+worst band folding onto 0 .. 0.4 fs_out at the     18.0 dB (a figure,    60.62 dB (at 1.6
+CIC decimation                                     not a target)         fs_out)
 =================================================  ====================  ====================
+
+The same FIR2 at R = 32 (DIV 16, D 2, 48.828 kHz, a stated setting, not a target): ripple
+-0.437 .. +0.072 dB, 60.21 dB from 0.6 fs_out up, 63.97 dB over 0.6 .. 1.4 fs_out, 60.60 dB
+for the worst folding band. FIR1 at R = 32: ripple -0.410 .. +0.018 dB; at R = 8:
+-0.243 .. +0.036 dB.
 
 At D = 1 (R = 71 is prime, the FIR cannot decimate) the band folding onto the passband edge
-from 0.6 fs_out is attenuated by the CIC alone, by 17.6 dB; deeper into the passband the
-attenuation grows: 36.8 dB for the fold from 0.7 fs_out onto 0.3 fs_out, 60.2 dB from 0.8
+from 0.6 fs_out is attenuated by the CIC alone, by 18.0 dB; deeper into the passband the
+attenuation grows: 36.9 dB for the fold from 0.7 fs_out onto 0.3 fs_out, 60.2 dB from 0.8
 fs_out onto 0.2 fs_out.
 
 5.4 DC-blocking high-pass
@@ -325,7 +354,11 @@ never passes ``max |y_f| + 1``, so 43 bits hold it. The HPF runs during the mute
 
 At G = 0 full scale at the FIR input (2^22) maps to 2^15, the 16-bit full scale: R a power
 of two of 32 or more needs G = 0; R = 71 needs G = 4 for a full-scale input to reach
--1.51 dBFS (220243 x 2^4 / 2^7 rounds to 27530). ``clip`` sets STATUS.CLIP[c].
+-1.51 dBFS (220243 x 2^4 / 2^7 rounds to 27530); R = 43 needs G = 2 for -5.2 dBFS (17945).
+One step more (G = 5 at R = 71, G = 3 at R = 43) puts a full-scale input 4.5 dB or 0.8 dB
+above the 16-bit range (it clips) but a -6 dBFS signal at -1.5 or -5.2 dBFS: the 16-bit
+rounding then costs about 0.07 dB instead of 0.25 dB of the SNR at the default setting
+(section 11.4). ``clip`` sets STATUS.CLIP[c].
 
 5.6 FILTER timing
 -----------------
@@ -342,11 +375,14 @@ with SETTLE.COUNT (the register value at the start). For each output set while t
 is active: if M > 0 the lane is 0 and M decreases by one, else the lane is ``out``. A lane
 is also 0 when its channel is inactive in the set's window (window 2j + 1 for D = 2). A
 muted or inactive lane never sets CLIP. STATUS.MUTED[c] is 1 while channel c is inactive
-or M > 0.
+or M > 0: it falls at edge F(m) + 56 (c + 1) + 13 (the clock that channel c's lane of the
+set of window m is computed, section 6), m the window of the channel's last muted set, and
+rises at a restart or stop edge E and at the boundary of a window in which the channel is
+inactive.
 
 SETTLE is at least 40 (smaller values are refused): that covers the CIC and FIR fill, the
 sets whose inputs still include the zeros before the start, at both decimations (D = 1:
-4 + 31 = 35 sets; D = 2: 26 sets). The reset value 256 also lets the high-pass settle for
+4 + 31 = 35 sets; D = 2: windows up to 4 + 55 = 59, 30 sets). The reset value 256 also lets the high-pass settle for
 about 0.25 of its time constant at K = 10; software that wants the DC step fully gone
 raises SETTLE (4.6 time constants, 1 %: 4711 sets at K = 10 would need a value above the
 field's 4095, so it uses a smaller K at start-up or waits).
@@ -360,15 +396,17 @@ D = 1, odd m for D = 2) appears on the stream at edge
 
 ::
 
-   V(m) = F(m) + LAT,   LAT = 48 x NCH + 14   (110 clocks for NUM_LINES = 1, 206 for 2)
+   V(m) = F(m) + LAT,   LAT = 56 x NCH + 14   (126 clocks for NUM_LINES = 1, 238 for 2)
 
 ``m_valid`` is high in the clock after V(m); ``m_ch`` takes the new set at V(m). The FIFO
 push happens in the same clock (level + 1 at V(m) + 1). In clocks from the restart edge:
 V(m) = E_r(0) + (m + 1) R DIV + 6 + LAT. Consecutive sets are R x DIV x D clocks apart,
 with no jitter, from the first set after a restart until the next restart or stop.
 
-A set needs R x DIV >= 256 clocks a window (the comb, 5 x NCH clocks, and the MAC, 48 x NCH
-clocks, finish inside one window): settings with DIV x R < 256 are refused.
+A set needs R x DIV >= 256 clocks a window (the comb, 5 x NCH clocks, and the MAC, 56 x NCH
+clocks, one sweep of 56 steps a channel for both tables, finish inside one window; with four
+channels the set is out at 238 < 256): settings with DIV x R < 256 are refused. Channel c's
+lane of a set is computed at edge F(m) + 56 (c + 1) + 13.
 
 =====================================  ========================================
 event                                  edge
@@ -377,7 +415,7 @@ restart or stop request served         first edge after W at a period boundary
 first PDM clock rise                   E_r(0), the restart edge
 bit n of a channel sampled at the pin  E_r(n) + CAPT
 frame edge of window m                 F(m) = E_r((m + 1) R) + 6
-sample set of window m                 V(m) = F(m) + 48 NCH + 14
+sample set of window m                 V(m) = F(m) + 56 NCH + 14
 FIFO level and OVERRUN                 V(m) + 1
 CLIP[c] and IRQ_STATUS.CLIP            V(m) + 1
 IRQ_STATUS.FIFO_LEVEL (level >= THR)   the clock after the level reaches THRESH
@@ -385,8 +423,14 @@ IRQ_STATUS.FIFO_LEVEL (level >= THR)   the clock after the level reaches THRESH
 =====================================  ========================================
 
 Default setting: DIV 16, R 71, D 1: 1136 clocks a set, 44.014 kHz. 48 kHz-class setting:
-DIV 16, R 32, D 2: 1024 clocks a set, 48.828 kHz (the 3.072 MHz / 64 ratio of common audio
-PDM practice, at 3.125 MHz).
+DIV 12 (4.1667 MHz), R 43, D 2: 1032 clocks a set, 50 MHz / 1032 = 48.450 kHz. The higher
+PDM clock raises the modulator's oversampling ratio by 4/3 (about +6 dB of SNR for a
+second-order loop), which a 1-bit second-order microphone needs for 80 dB at this band.
+R 43 at DIV 12: 516 clocks a window (at least 256 for the comb and MAC with one or two
+lines: sets out at 126 or 238), B = 6, S = 8 (section 5.2), CAPT_A = 6 for the mid-period
+point (PDM_CLK = 0x0000060C, DECIM = 0x0000012B). DIV 16, R 32, D 2 (1024 clocks, 48.828
+kHz, the 3.072 MHz / 64 ratio of common audio PDM practice at 3.125 MHz) stays a legal
+setting with its figures stated (section 5.3), not targets.
 
 7. FIFO and interrupts
 ======================
@@ -538,7 +582,7 @@ pdm_rx_cic_int     one channel's five integrators, updated in a five-clock sweep
 pdm_rx_comb        the five comb stages of every channel on one 37-bit subtractor, 5 clocks
                    a channel; scaling to 24 bits
 pdm_rx_seq         per-frame schedule: comb start, MAC start per channel, output strobe
-pdm_rx_fir         per channel a 48-word delay line that rotates while its taps are read;
+pdm_rx_fir         per channel a 56-word delay line that rotates while its taps are read;
                    one 24 x 18 multiplier in two pipeline stages and a 44-bit accumulator,
                    one multiply-accumulate a clock over all channels and taps
 pdm_rx_coef        the coefficient ROM: a case statement over (D, tap)
@@ -547,6 +591,13 @@ sync_2ff           one per line
 sync_fifo          the sample-set FIFO
 apb_reg_if         the APB front end
 =================  ============================================================================
+
+The FIR delay lines rotate: every word of a channel's 56 x 24-bit line moves on each of its 56
+MAC clocks, so 1344 flops a channel toggle 56 times a set, and the lines are more than half of
+the block's flops. An addressed line (one word written per window, the tap read through a
+56-to-1 multiplexer of 24 bits) would cut the lines' switching to about one fifty-sixth at the
+cost of that multiplexer; a latch- or SRAM-based register file behind a wrapper would also
+take most of their area. Neither is built.
 
 11. Verification plan
 =====================
@@ -617,7 +668,7 @@ pdm_cadence_small,     running period; requests are served at period boundaries;
 pdm_cadence_l2         comes exactly at V(m), once per output period, consecutive sets
                        exactly R x DIV x D clocks apart, none while stopped; the MAC start and
                        the set load at their clocks. DIV and R are fixed per proof (16/71,
-                       16/32, 8/32, and 16/32 with two lines); D, the capture phases, the
+                       12/43, 8/32, and 16/32 with two lines); D, the capture phases, the
                        channel enables, EN and the restart and stop requests are free
 pdm_cadence_gen        the same model for every legal DIV, R and D, all settings free: phase
 (the slowest proof,    modulo DIV, period index modulo R, requests at period boundaries, the
@@ -642,33 +693,57 @@ Measured so far, FIFO_DEPTH 16:
 =============================================  ==================================================
 figure                                         value, measured by
 =============================================  ==================================================
-cell area after synthesis                      0.500 mm2, 31726 cells, 4409 flops
-                                               (``make synth BLOCK=pdm_rx``, synth_stat);
-                                               NUM_LINES = 2: 0.844 mm2, 8249 flops
+cell area after synthesis                      0.526 mm2, 32779 cells, 4818 flops
+                                               (``make synth BLOCK=pdm_rx``, synth_stat, 56-tap
+                                               FIR2); NUM_LINES = 2: 0.844 mm2, 8249 flops with
+                                               the earlier 48-tap FIR2, not measured since
                                                (``make synth BLOCK=pdm_rx
                                                VERILOG_TOP_PARAMS="NUM_LINES 2"``)
-worst setup slack, slow corner, 20 ns clock    +8.32 ns at the floorplan stage, ideal clock
-                                               (floorplan report after ``make synth``); worst
-                                               path: PSTRB through the register decode to PRDATA
+worst setup slack, slow corner, 20 ns clock    +9.00 ns at the floorplan stage, ideal clock
+                                               (2_floorplan_final report after ``make synth``);
+                                               TNS 0
 =============================================  ==================================================
 
-Still to be measured:
+Measured by the block's tests (targets of section 11.1):
 
 =============================================  ==================================================
-figure                                         measured by
+figure (target)                                value, measured by
 =============================================  ==================================================
-bit-exact sets, every tested setting           the block's tests (``make run-<test>``, tests/pdm_rx)
-SNR, default and 48 kHz-class                  the block's SNR tests
-ripple, stopband, folding attenuation          the block's response test (model, from the table)
+bit-exact sets and FIFO, every tested setting  every set of the stream and the FIFO equal to the
+                                               model's at the default, the 48 kHz-class and the
+                                               DIV 16 / R 32 / D 2 settings, one and two lines
+                                               (``make test``, the pdm_ tests; ``make pdm-long``)
+SNR at the default setting (>= 80 dB)          80.11 / 80.24 dB for the two channels at GAIN 5;
+                                               the modulator alone 80.16 / 80.55 dB
+                                               (``make run-pdm_snr_default``)
+SNR at the 48 kHz-class setting (>= 80 dB)     83.91 / 84.31 dB at GAIN 3; the modulator alone
+                                               84.67 / 84.79 dB (``make run-pdm_snr_k48_r43``)
+SNR at DIV 16 / R 32 / D 2 (a figure)          77.14 / 78.06 dB; the modulator alone at
+                                               3.125 MHz 77.13 / 78.12 dB (``make
+                                               run-pdm_snr_k48``, which checks 80 dB and fails)
+ripple to 0.4 fs_out (+-0.5 dB)                -0.419 .. +0.018 dB (R 71, D 1); -0.438 .. +0.072
+                                               dB (R 43, D 2); -0.437 .. +0.072 dB (R 32, D 2)
+attenuation from 0.6 fs_out, R 43 D 2          60.23 dB at 1.523 fs_out, the FIR images
+(>= 60 dB)                                     included; 63.97 dB over 0.6 .. 1.0 fs_out
+folding onto the passband, R 43 D 2            60.62 dB at the CIC decimation, 63.97 dB at the
+(>= 60 dB)                                     FIR decimation
+folding at the default (a figure)              18.03 dB at the passband edge
+                                               (all five: ``make run-pdm_response``, from the
+                                               tables and the exact CIC response)
 layout: routed nets, DRC, setup and hold       ``make pnr BLOCK=pdm_rx`` (not yet run)
 =============================================  ==================================================
 
-**SNR expectation.** The target stays 80 dB (section 11.1). The 1-bit second-order modulator
-of the stimulus limits the SNR by itself: at 3.125 MHz, in the band 20 Hz .. 17.6 kHz and
-at -6 dBFS, the linear-model estimate is about 80 dB (OSR 89), and practical 1-bit
-modulators come out several dB below it, so the target may be out of reach of any
-decimator fed by that stimulus (at D = 2 the band ends at 19.5 kHz, OSR 80, about 2 dB
-less). The chain's own noise (rounding at every stage, folded noise) is designed to stay far
-below the modulator's: the 16-bit output rounding alone is about 91 dB below a -6 dBFS tone
-at R = 71, G = 4. Whether the block meets 80 dB with the bench's modulator is for the SNR
-tests to measure.
+**SNR expectation.** The target stays 80 dB (section 11.1), measured with the bench's
+second-order 1-bit modulator. At the default setting (3.125 MHz, band 20 Hz .. 17.6 kHz,
+OSR 89) the modulator alone gives about 80.2 .. 80.5 dB, so the decimator has almost nothing
+to spend. Its losses, from a NumPy run of sections 5.1 .. 5.5 on the bench's 1 kHz streams
+(4096-point FFTs, first 60 sets skipped): the CIC's folding of the shaped noise (18 dB at the
+band edge, no FIR decimation at R = 71) and FIR1's ripple together about 0.15 dB; the 16-bit
+output rounding 0.25 dB at GAIN 4 (the tone at -7.5 dBFS), 0.07 dB at GAIN 5; the
+intermediate roundings (x_f, y_f) and the DC blocker (bypassed in the SNR tests) below
+0.01 dB. FIR1's 0.4 dB taper at the top of the band passes less of the noise, which rises
+as f^4 there, and wins back about 0.3 dB. With GAIN 5 the model gives about 80.1 and
+80.3 dB for the two streams: met, with 0.1 .. 0.3 dB of margin only, the rest being the
+modulator's. At the 48 kHz-class setting (4.1667 MHz, band to 19.4 kHz, OSR 108) the
+modulator gives about 84 .. 85 dB and the model of the chain about 84 dB at GAIN 3 (83 dB at
+GAIN 2). These are design estimates; the figures that count are the SNR tests'.

@@ -81,8 +81,13 @@ module pdm_rx_chk #(
   else $error("pdm_rx: sets %0d clocks apart, window %0d, D2 %0d", set_gap, window_seen, d2_act);
 
   a_set_load :
-  assert property (@(posedge clk) disable iff (!rst_n) set_load |=> m_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (set_load && !restart) |=> m_valid)
   else $error("pdm_rx: set loaded without m_valid");
+
+  // a set due on the restart or stop edge is abandoned: no m_valid
+  a_set_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n) (set_load && restart) |=> !m_valid)
+  else $error("pdm_rx: set delivered on its restart edge");
 
   a_mac_done :
   assert property (@(posedge clk) disable iff (!rst_n) set_load |-> !mac_busy)

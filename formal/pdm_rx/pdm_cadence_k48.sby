@@ -1,5 +1,5 @@
 # pdm_cadence_k48: pdm_rx output cadence and PDM clock (timing unit and frame sequencer) at
-# the 48 kHz-class setting (DIV 16, R 32), with D, capture phases, channel enables and
+# the 48 kHz-class setting (DIV 12, R 43), with D, capture phases, channel enables and
 # restart or stop requests free.
 [options]
 mode prove
@@ -9,7 +9,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -Irtl/pdm_rx rtl/pdm_rx/pdm_rx_timing.v rtl/pdm_rx/pdm_rx_seq.v formal/pdm_rx/pdm_cadence_formal.sv --top pdm_cadence_formal -G P_DIV=16 -G P_R=32
+read_slang -Irtl/pdm_rx rtl/pdm_rx/pdm_rx_timing.v rtl/pdm_rx/pdm_rx_seq.v formal/pdm_rx/pdm_cadence_formal.sv --top pdm_cadence_formal -G P_DIV=12 -G P_R=43
 prep -top pdm_cadence_formal
 
 [files]

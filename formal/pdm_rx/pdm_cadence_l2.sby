@@ -1,5 +1,5 @@
 # pdm_cadence_l2: pdm_rx output cadence and PDM clock (timing unit and frame sequencer) with
-# two lines (four channels, LAT 206) at the 48 kHz-class setting (DIV 16, R 32), with D,
+# two lines (four channels, LAT 238) at DIV 16, R 32 (the 48.828 kHz setting), with D,
 # capture phases, channel enables and restart or stop requests free.
 [options]
 mode prove

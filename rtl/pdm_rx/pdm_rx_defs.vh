@@ -18,8 +18,8 @@
 `define PD_COEF_WIDTH 18
 `define PD_COEF_FRAC 16
 `define PD_FIR1_TAPS 32
-`define PD_FIR2_TAPS 48
-`define PD_FIR_DEPTH 48
+`define PD_FIR2_TAPS 56
+`define PD_FIR_DEPTH 56
 `define PD_PROD_WIDTH 42
 `define PD_ACC_WIDTH 44
 `define PD_FIR_OUT_WIDTH 26
@@ -34,7 +34,7 @@
 `define PD_DIV_MAX 254
 `define PD_MIN_WINDOW_CLKS 256
 `define PD_FRAME_PHASE 6
-`define PD_LAT_PER_CH 48
+`define PD_LAT_PER_CH 56
 `define PD_LAT_BASE 14
 `define PD_SETTLE_MIN 40
 `define PD_HPF_K_MIN 4

@@ -1,5 +1,5 @@
-// pdm_rx FIR: a 48-word delay line per channel and one multiply-accumulate a clock over all
-// channels and taps. A channel's line rotates by one word on each of its 48 MAC clocks, so
+// pdm_rx FIR: a 56-word delay line per channel and one multiply-accumulate a clock over all
+// channels and taps. A channel's line rotates by one word on each of its 56 MAC clocks, so
 // the tap being read is always word 0 and no wide read multiplexer is needed. The 24 x 18
 // multiplier is split in two 24 x 9 partial products, each stage one clock.
 `include "pdm_rx_defs.vh"
@@ -39,7 +39,7 @@ module pdm_rx_fir #(
   localparam [5:0] FILL_FULL = DEPTH[5:0];
 
   // ---------------------------------------------------------------------------------
-  // Sweep counters: channel and step; the step's tap is 0 first, then 47 down to 1.
+  // Sweep counters: channel and step; the step's tap is 0 first, then 55 down to 1.
   reg        busy_reg;
   reg  [1:0] ch_reg;
   reg  [5:0] step_reg;

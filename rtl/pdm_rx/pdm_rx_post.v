@@ -185,12 +185,13 @@ module pdm_rx_post #(
   endgenerate
 
   integer lane;
-  // The set register holds across a restart: m_ch changes only with m_valid.
+  // The set register holds across a restart: m_ch changes only with m_valid. A set due on
+  // the restart or stop edge itself is abandoned with the rest, so its load is dropped too.
   always @(posedge clk) begin
     if (!rst_n) begin
       m_ch_reg     <= {(NCH * 16) {1'b0}};
       set_clip_reg <= {NCH{1'b0}};
-    end else if (set_load) begin
+    end else if (set_load && !restart) begin
       for (lane = 0; lane < NCH; lane = lane + 1) begin
         m_ch_reg[lane*16+:16] <= lane_pad[lane*16+:16];
         set_clip_reg[lane]    <= lane_clip_pad[lane];

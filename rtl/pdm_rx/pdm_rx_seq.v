@@ -1,5 +1,5 @@
 // pdm_rx frame sequencer: from the frame edge, the start of the multiply-accumulate sweep,
-// the load of the output set and m_valid, LAT = 48 NCH + 14 clocks after the frame edge on
+// the load of the output set and m_valid, LAT = 56 NCH + 14 clocks after the frame edge on
 // frames that produce a sample set.
 `include "pdm_rx_defs.vh"
 
