@@ -28,7 +28,7 @@ block_models   = $(if $(filter $(1),$(MACRO_BLOCKS)),$(MODEL_FILES))
 block_bbox     = $(if $(filter $(1),$(MACRO_BLOCKS)),flow/sram_macros_bb.v)
 
 # Tests whose failure is a listed known issue (README, "Known issues"): reported, not fatal.
-KNOWN_FAIL := pdm_snr_default pdm_snr_k48 pdm_response pdm_chen
+KNOWN_FAIL := pdm_snr_k48
 
 # BLOCK_TESTS: the companion blocks' tests, which join coverage at each block's release.
 TESTS :=

@@ -9,6 +9,22 @@ localparam int F_SILENCE = SRC_FILE + 3;
 localparam int F_OVERLOAD = SRC_FILE + 4;
 localparam int F_DC_POS = SRC_FILE + 5;
 localparam int F_DC_NEG = SRC_FILE + 6;
+localparam int F_TONE_A_D12 = SRC_FILE + 7;
+localparam int F_TONE_B_D12 = SRC_FILE + 8;
+
+// Settings of section 6: the default, the 48 kHz class that carries the targets (DIV 12,
+// R 43, D 2) and the other 48 kHz-class setting (DIV 16, R 32, D 2)
+localparam int SET_DEFAULT = 0;
+localparam int SET_K48_R32 = 1;
+localparam int SET_K48_R43 = 2;
+localparam bit [31:0] PDM_CLK_DEFAULT = 32'h0000_0810;
+localparam bit [31:0] PDM_CLK_D12 = 32'h0000_060C;
+localparam bit [31:0] DECIM_DEFAULT = 32'h0000_0047;
+localparam bit [31:0] DECIM_K48_R32 = 32'h0000_0120;
+localparam bit [31:0] DECIM_K48_R43 = 32'h0000_012B;
+// GAIN at R 43: full scale at the FIR input is 43^5 / 2^8 = 574252; G 3 puts a -6 dBFS tone
+// at 17945 (-5.2 dBFS of the 16-bit output)
+localparam int GAIN_K48_R43 = 3;
 
 bit [31:0] ch_en_all = {24'd0, (NCH == 4) ? 4'hF : 4'h3, 4'd0};
 
@@ -20,14 +36,25 @@ task automatic set_sources(input int src_a, input int src_b);
   for (int ch = 0; ch < NCH; ch++) mic_src[ch] = (ch % 2 == 0) ? src_a : src_b;
 endtask
 
+// FILTER word: HPF_K 10, BYPASS, GAIN
+function automatic bit [31:0] filter_word(input bit bypass, input int gain);
+  return {20'd0, 4'(gain), 3'd0, bypass, 4'd10};
+endfunction
+
 // Default or 48 kHz-class setting, tones on every channel, FIFO drained on its interrupt
-task automatic case_stream(input bit k48, input bit bypass, input longint sets);
+task automatic case_stream(input int setting, input bit bypass, input longint sets);
   set_sources(F_TONE_A, F_TONE_B);
   apb_write(A_SETTLE, 32'd40);
-  if (k48) begin
-    apb_write(A_DECIM, 32'h0000_0120);
+  if (setting == SET_K48_R32) begin
+    apb_write(A_DECIM, DECIM_K48_R32);
     apb_write(A_FILTER, bypass ? 32'h0000_001A : 32'h0000_000A);
-  end else if (bypass) apb_write(A_FILTER, 32'h0000_041A);
+  end else if (setting == SET_K48_R43) begin
+    set_sources(F_TONE_A_D12, F_TONE_B_D12);
+    apb_write(A_PDM_CLK, PDM_CLK_D12);
+    set_mic_delays(12, 1'b0);
+    apb_write(A_DECIM, DECIM_K48_R43);
+    apb_write(A_FILTER, filter_word(bypass, GAIN_K48_R43));
+  end else if (bypass) apb_write(A_FILTER, filter_word(1'b1, 5));  // GAIN 5 for the SNR, 5.5
   apb_write(A_IRQ_ENABLE, 32'h1);
   start_run(ch_en_all[7:4]);
   run_sets_irq(sets);
@@ -50,8 +77,17 @@ task automatic case_response();
   apb_write(A_DECIM, 32'h0000_0108);
   wait_sets(200);
   drain_fifo();
-  require(model.n_restarts == 2, "two settings");
-  require(nonzero_lane_checks > 300 * NCH, "non-zero lanes");
+  // the 48 kHz-class setting itself: DIV 12, R 43, D 2
+  apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});
+  apb_write(A_DECIM, DECIM_K48_R43);  // first: DIV 12 x R 8 would be refused
+  apb_write(A_PDM_CLK, PDM_CLK_D12);
+  set_mic_delays(12, 1'b0);
+  apb_write(A_FILTER, filter_word(1'b1, GAIN_K48_R43));
+  start_run(ch_en_all[7:4]);
+  wait_sets(200);
+  drain_fifo();
+  require(model.n_restarts == 3, "three settings");
+  require(nonzero_lane_checks > 450 * NCH, "non-zero lanes");
 endtask
 
 // Reset values, every field, PSTRB merging and every PSLVERR rule of section 8.1
@@ -323,8 +359,12 @@ task automatic case_stuck();
   drain_fifo();
 endtask
 
-// Channel enables and disables at random clocks; the other settings fixed
+// Channel enables and disables at random clocks; the other settings fixed. Each round
+// first disables one channel drawn at random (with a random draw for the others) for at
+// least one whole window, then enables it again with a second random draw: every round
+// makes at least one channel start, whatever the draws.
 task automatic case_chen(input int count);
+  localparam int WINDOW_CLOCKS = 8 * 32;
   set_sources(F_TONE_A, F_TONE_B);
   apb_write(A_SETTLE, 32'd40);
   apb_write(A_PDM_CLK, pdm_clk_word(8, 4, 0));
@@ -333,9 +373,14 @@ task automatic case_chen(input int count);
   start_run(ch_en_all[7:4]);
   for (int n = 0; n < count; n++) begin
     bit [ 3:0] ch_en;
+    bit [ 3:0] leaving;
     bit [31:0] value;
-    ch_en = 4'($urandom) & ch_en_all[7:4];
+    leaving = 4'(1 << $urandom_range(NCH - 1));
+    ch_en   = 4'($urandom) & ch_en_all[7:4] & ~leaving;
     wait_clocks($urandom_range(8000));
+    apb_write(A_CTRL, {24'd0, ch_en, 4'h1});
+    wait_clocks(WINDOW_CLOCKS + 8 + $urandom_range(4000));
+    ch_en = (4'($urandom) & ch_en_all[7:4]) | leaving;
     apb_write(A_CTRL, {24'd0, ch_en, 4'h1});
     if (n % 4 == 3) apb_write(A_DECIM, {23'd0, 1'($urandom), 8'd32});
     if (n % 3 == 0) wait_sets(42);
@@ -415,6 +460,181 @@ task automatic case_random(input int settings);
   require(model.n_unmuted_lanes > settings * 10, "unmuted lanes");
 endtask
 
+// Divisor and decimation changes on the fly between the three settings of section 6, each
+// PDM_CLK and DECIM pair written back to back, a few clocks apart or far apart (so the first
+// write's restart is served, or replaced by the second's request)
+task automatic case_onfly(input int count);
+  bit [31:0] pdm_clk_words[3] = '{PDM_CLK_DEFAULT, PDM_CLK_DEFAULT, PDM_CLK_D12};
+  bit [31:0] decim_words[3] = '{DECIM_DEFAULT, DECIM_K48_R32, DECIM_K48_R43};
+  int gains[3] = '{4, 0, GAIN_K48_R43};
+  longint unmuted_at[3] = '{0, 0, 0};
+  int setting = SET_DEFAULT;
+  set_sources(F_TONE_A, F_TONE_B_D12);
+  set_mic_delays(12, 1'b0);  // the same drive delays serve DIV 12 and DIV 16
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  start_run(ch_en_all[7:4]);
+  run_sets_irq(45);
+  for (int n = 0; n < count; n++) begin
+    int next, gap;
+    longint lanes_before;
+    do next = $urandom_range(2); while (next == setting);
+    wait_clocks($urandom_range(2000));
+    gap = $urandom_range(3);
+    if (pdm_clk_words[next] != pdm_clk_words[setting] || gap == 0)
+      apb_write(A_PDM_CLK, pdm_clk_words[next]);
+    case (gap)
+      0, 1: ;  // the next transfer
+      2: wait_clocks($urandom_range(16));
+      default: wait_clocks($urandom_range(3000));
+    endcase
+    apb_write(A_DECIM, decim_words[next]);
+    apb_write(A_FILTER, filter_word(1'($urandom), gains[next]));
+    setting = next;
+    lanes_before = model.n_unmuted_lanes;
+    run_sets_irq(44 + $urandom_range(12));
+    unmuted_at[setting] += model.n_unmuted_lanes - lanes_before;
+  end
+  drain_fifo();
+  require(model.n_restarts > count, "restarts");
+  for (int k = 0; k < 3; k++)
+    require(unmuted_at[k] > 0, $sformatf("unmuted lanes at setting %0d", k));
+  require(pdm_min_high >= 6 && pdm_min_low >= 6, "no m_pdm_clk phase below DIV_old / 2 = 6");
+  $display("MEASURE pdm_onfly_clk_min_high_clocks %0d", pdm_min_high);
+  $display("MEASURE pdm_onfly_clk_min_low_clocks %0d", pdm_min_low);
+endtask
+
+// Waits until a set is scheduled and returns the edge of its push into the FIFO (the edge
+// after V(m), section 6).
+task automatic next_push_edge(output longint push_edge);
+  while (model.sets.size() == 0 || model.sets[0].at_edge - model.edge_count < 8) @(negedge clk);
+  push_edge = model.sets[0].at_edge + 1;
+endtask
+
+// FIFO_CTRL.FLUSH whose write completes one edge before, on and one edge after a set's push
+// (section 7), with the FIFO part full or full, each followed back to back by two
+// FIFO_STATUS reads; then OVERRUN and the FIFO contents are checked by the model.
+task automatic case_flush_edge(input int count);
+  bit [31:0] value;
+  set_sources(F_TONE_A, F_DC_NEG);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_FIFO_CTRL, 32'd4);
+  apb_write(A_IRQ_ENABLE, 32'h3);
+  start_run(ch_en_all[7:4]);
+  wait_sets(45);
+  for (int n = 0; n < count; n++) begin
+    longint push_edge;
+    int offset;
+    bit fill;
+    offset = n % 3 - 1;
+    fill   = (n / 3) % 2;
+    if (fill) while (model.fifo.size() != FIFO_DEPTH) @(negedge clk);
+    else if (model.fifo.size() > FIFO_DEPTH / 2) drain_fifo();
+    next_push_edge(push_edge);
+    wait_for_write_edge(push_edge + offset);
+    apb_write_reads_b2b(A_FIFO_CTRL, 32'h0000_0104, A_FIFO_STATUS, 2);
+    apb_read(A_STATUS, value);
+    apb_write(A_STATUS, 32'h100);
+    apb_write(A_IRQ_STATUS, 32'h7);
+    if (n % 4 == 1) drain_fifo();
+  end
+  wait_sets(FIFO_DEPTH / 2);
+  drain_fifo();
+  require(model.n_flush_on_push >= count / 3, "flushes on the edge of a push");
+  require(model.n_flush_on_full_push >= count / 6,
+          "flushes on the edge of a push into a full FIFO");
+endtask
+
+// Restart and stop requests served exactly on the edge V(m) of a set (section 4.1), one
+// period before it, one period after it and on the window boundary that ends its window.
+// DIV is chosen so that V(m) is a period boundary: (6 + LAT) a multiple of DIV.
+task automatic case_restart_edge(input int count);
+  localparam int R_DECIM = 32;
+  int div = 0;
+  for (int cand = 254; cand >= 8; cand -= 2) if ((FRAME_DELAY + LAT) % cand == 0) div = cand;
+  if (div == 0) begin
+    fail("no legal DIV puts a set on a period boundary");
+    return;
+  end
+  $display("restart_edge: DIV %0d, R %0d, (6 + LAT) = %0d", div, R_DECIM, FRAME_DELAY + LAT);
+  set_sources(F_TONE_A, F_SWEEP);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_PDM_CLK, pdm_clk_word(div, div / 2, 0));
+  set_mic_delays(div, 1'b0);
+  apb_write(A_DECIM, R_DECIM);
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  start_run(ch_en_all[7:4]);
+  wait_sets(42);
+  for (int n = 0; n < count; n++) begin
+    longint set_edge, write_edge;
+    int kind;
+    kind = n % 7;
+    // the next set comes one window after the one on m_valid now (D = 1)
+    @(negedge clk);
+    while (!model.valid_o) @(negedge clk);
+    set_edge = model.edge_count + R_DECIM * div;
+    case (kind)
+      0, 1: write_edge = set_edge - div / 2;  // served at V(m)
+      2, 3: write_edge = set_edge - 1;  // the last edge that is still served at V(m)
+      4: write_edge = set_edge - div - div / 2;  // served one period before V(m)
+      5: write_edge = set_edge;  // served one period after V(m)
+      default: write_edge = set_edge - LAT - FRAME_DELAY - div / 2;  // the window's boundary
+    endcase
+    $display("restart_edge %0d: kind %0d, write completes at edge %0d, set due at edge %0d", n,
+             kind, write_edge, set_edge);
+    wait_for_write_edge(write_edge);
+    if (kind % 2 == 0) apb_write(A_DECIM, R_DECIM);  // restart, same value
+    else begin
+      apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});  // stop
+      wait_clocks($urandom_range(200));
+      start_run(ch_en_all[7:4]);
+    end
+    run_sets_irq(42);
+  end
+  drain_fifo();
+  require(model.n_serve_on_set >= (4 * count) / 7 - 1, "requests served on the edge of a set");
+  require(model.n_serve_on_window >= count / 7, "requests served on a window boundary");
+endtask
+
+// STATUS.MUTED read on every clock (back-to-back reads, every other clock, in two passes
+// one clock apart) around the end of the mute after a restart and after a channel start at
+// a window boundary, at the default and the 48 kHz-class setting; the model gives the
+// exact clock (section 5.7) and the bench counts the changes it saw between two reads.
+task automatic case_muted_edge();
+  int set_clocks;
+  report_muted = 1'b1;
+  set_sources(F_TONE_A, F_TONE_B);
+  apb_write(A_SETTLE, 32'd40);
+  for (int pass = 0; pass < 4; pass++) begin
+    longint base;
+    if (pass == 2) begin
+      apb_write(A_PDM_CLK, PDM_CLK_D12);
+      set_mic_delays(12, 1'b0);
+      apb_write(A_DECIM, DECIM_K48_R43);
+    end
+    set_clocks = (pass < 2) ? 1136 : 1032;
+    start_run(ch_en_all[7:4]);
+    base = model.n_sets;
+    while (model.n_sets < base + 37) @(negedge clk);
+    wait_clocks(pass % 2);
+    apb_reads_b2b(A_STATUS, 2 * set_clocks);
+    // a channel start at a window boundary: channel 1 off for a whole window, then on
+    apb_write(A_CTRL, {24'd0, ch_en_all[7:4] & 4'hD, 4'h1});
+    wait_clocks(2 * set_clocks);
+    apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h1});
+    base = model.n_sets;
+    while (model.n_sets < base + 37) @(negedge clk);
+    wait_clocks(pass % 2);
+    apb_reads_b2b(A_STATUS, 2 * set_clocks);
+    drain_fifo();
+    apb_write(A_CTRL, {24'd0, ch_en_all[7:4], 4'h0});
+    wait_clocks(200);
+  end
+  $display("MEASURE pdm_muted_changes_seen %0d (between STATUS reads two clocks apart)",
+           muted_changes_seen);
+  require(muted_changes_seen >= 8, "MUTED falls inside the read bursts");
+endtask
+
 task automatic run_case(input string name);
   longint sets;
   int count;
@@ -422,10 +642,16 @@ task automatic run_case(input string name);
   if (!$value$plusargs("count=%d", count)) count = 40;
   set_mic_delays(16, 1'b0);
   case (name)
-    "basic": case_stream(1'b0, 1'b0, sets);
-    "k48": case_stream(1'b1, 1'b0, sets);
-    "snr_default": case_stream(1'b0, 1'b1, sets);
-    "snr_k48": case_stream(1'b1, 1'b1, sets);
+    "basic": case_stream(SET_DEFAULT, 1'b0, sets);
+    "k48": case_stream(SET_K48_R32, 1'b0, sets);
+    "k48_r43": case_stream(SET_K48_R43, 1'b0, sets);
+    "snr_default": case_stream(SET_DEFAULT, 1'b1, sets);
+    "snr_k48": case_stream(SET_K48_R32, 1'b1, sets);
+    "snr_k48_r43": case_stream(SET_K48_R43, 1'b1, sets);
+    "onfly": case_onfly(count);
+    "flush_edge": case_flush_edge(count);
+    "restart_edge": case_restart_edge(count);
+    "muted_edge": case_muted_edge();
     "response": case_response();
     "regs": case_regs();
     "restart": case_restart(count);

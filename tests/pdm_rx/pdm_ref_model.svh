@@ -4,8 +4,14 @@
 // the clock before the edge; the bench compares its outputs in the middle of the next clock.
 
 localparam int CIC_N = 5;
-localparam int FIR_MAX_TAPS = 48;
-localparam int LAT = 48 * NCH + 14;
+localparam int FIR1_TAPS = 32;
+localparam int FIR2_TAPS = 56;
+localparam int FIR_MAX_TAPS = (FIR2_TAPS > FIR1_TAPS) ? FIR2_TAPS : FIR1_TAPS;
+// one MAC sweep of 56 steps a channel for both tables (section 6)
+localparam int MAC_STEPS = 56;
+localparam int LAT = MAC_STEPS * NCH + 14;
+// channel c's lane of a set is computed, and MUTED[c] falls, at F(m) + 56 (c + 1) + 13
+localparam int LANE_DELAY = 13;
 localparam int FRAME_DELAY = 6;
 localparam bit [11:0] A_ID = 12'h000;
 localparam bit [11:0] A_CTRL = 12'h004;
@@ -24,54 +30,58 @@ localparam bit [11:0] A_CONFIG = 12'h034;
 localparam bit [3:0] CH_PRESENT = (NCH == 4) ? 4'hF : 4'h3;
 
 // The coefficient tables of section 5.3 (first halves; both symmetric)
-localparam int FIR1_HALF[16] = '{
-    179,
-    -690,
-    1430,
-    -2562,
-    3956,
-    -5488,
-    6826,
-    -7545,
-    7082,
-    -4797,
-    1,
-    8021,
-    -19993,
-    36510,
-    -56635,
-    66473
+localparam int FIR1_HALF[FIR1_TAPS/2] = '{
+    36,
+    -449,
+    1119,
+    -2107,
+    3426,
+    -4892,
+    6267,
+    -7100,
+    6893,
+    -4986,
+    726,
+    6648,
+    -17896,
+    33846,
+    -54076,
+    65313
 };
-localparam int FIR2_HALF[24] = '{
-    -5,
-    12,
-    43,
-    -5,
-    -107,
-    -14,
-    223,
-    66,
-    -412,
-    -177,
-    695,
-    382,
-    -1103,
-    -735,
-    1675,
-    1328,
-    -2484,
-    -2351,
-    3686,
-    4318,
-    -5686,
-    -9339,
-    9158,
-    33600
+localparam int FIR2_HALF[FIR2_TAPS/2] = '{
+    115,
+    -235,
+    -481,
+    64,
+    849,
+    78,
+    -1264,
+    -381,
+    1758,
+    908,
+    -2100,
+    -1594,
+    2268,
+    2453,
+    -2022,
+    -3296,
+    1329,
+    4013,
+    -7,
+    -4276,
+    -1914,
+    3794,
+    4568,
+    -1825,
+    -8058,
+    -3689,
+    12877,
+    28836
 };
 
 function automatic longint fir_coef(input int decim, input int tap);
-  if (decim == 1) return longint'(FIR1_HALF[(tap<16)?tap : 31-tap]);
-  return longint'(FIR2_HALF[(tap<24)?tap : 47-tap]);
+  if (decim == 1) return longint'(FIR1_HALF[(tap<FIR1_TAPS/2)?tap : FIR1_TAPS-1-tap]);
+  return longint'(FIR2_HALF[(tap<FIR2_TAPS/2)?tap : FIR2_TAPS-1-tap]);
 endfunction
 
 typedef struct {
@@ -116,6 +126,7 @@ class pdm_ref_model;
   int mute_count[4];
   bit muted_now[4];
   longint muted_change[4];
+  longint unmute_at[4];
   frame_t frames[$];
   set_t sets[$];
   // FIFO and outputs
@@ -136,6 +147,10 @@ class pdm_ref_model;
   // event counts, so that a case can prove it exercised its subject
   longint n_sets, n_restarts, n_stops, n_dropped, n_clip_sets, n_flushes, n_pops, n_refused;
   longint n_unmuted_lanes, n_starts, n_push_pop_full;
+  // corner events: a flush on the edge of a push (of a push into a full FIFO), a request
+  // served on the edge where a set was due, on the edge after it, on a window boundary
+  longint n_flush_on_push, n_flush_on_full_push, n_serve_on_set, n_serve_after_set;
+  longint n_serve_on_window;
   bit last_set_valid;
   set_t last_set;
 
@@ -153,6 +168,11 @@ class pdm_ref_model;
     n_unmuted_lanes = 0;
     n_starts = 0;
     n_push_pop_full = 0;
+    n_flush_on_push = 0;
+    n_flush_on_full_push = 0;
+    n_serve_on_set = 0;
+    n_serve_after_set = 0;
+    n_serve_on_window = 0;
     edge_count = 0;
   endfunction
 
@@ -198,6 +218,7 @@ class pdm_ref_model;
       dc_state[ch]   = 0;
       mute_count[ch] = 0;
       muted_now[ch]  = 1;
+      unmute_at[ch]  = 0;
     end
     frames.delete();
     sets.delete();
@@ -248,7 +269,8 @@ class pdm_ref_model;
         hist[ch][0] = x_f;
         if (output_window) begin
           acc = 0;
-          for (int t = 0; t < ((d_a == 1) ? 32 : 48); t++) acc += fir_coef(d_a, t) * hist[ch][t];
+          for (int t = 0; t < ((d_a == 1) ? FIR1_TAPS : FIR2_TAPS); t++)
+          acc += fir_coef(d_a, t) * hist[ch][t];
           frame.y_f[ch] = (acc + 64'sd32768) >>> 16;
         end
       end
@@ -326,8 +348,11 @@ class pdm_ref_model;
         gained = y_h <<< gain_r;
         rounded = (gained + 64) >>> 7;
         sat = (rounded > 32767) ? 32767 : (rounded < -32768) ? -32768 : rounded;
-        if (mute_count[ch] > 0) mute_count[ch]--;
-        else begin
+        if (mute_count[ch] > 0) begin
+          mute_count[ch]--;
+          // the channel's last muted set: MUTED[c] falls when its lane is computed
+          if (mute_count[ch] == 0) unmute_at[ch] = edge_count + MAC_STEPS * (ch + 1) + LANE_DELAY;
+        end else begin
           set_out.lanes[ch] = sat;
           set_out.clip[ch]  = (rounded != sat);
           n_unmuted_lanes++;
@@ -516,6 +541,8 @@ class pdm_ref_model;
           pop,
           lvl_before
       );
+    if (clear && push) n_flush_on_push++;
+    if (clear && push && lvl_before == depth) n_flush_on_full_push++;
     if (clear) fifo.delete();
     else begin
       if (pop) begin
@@ -546,6 +573,9 @@ class pdm_ref_model;
     boundary = !running || (phase == div_a - 1);
     if (req_pending && boundary) begin
       req_pending = 0;
+      if (sets.size() != 0 && sets[0].at_edge == edge_count) n_serve_on_set++;
+      if (valid_o) n_serve_after_set++;
+      if (running && (period + 1) % r_a == 0) n_serve_on_window++;
       abandon_all();
       if (en_r) begin
         running = 1;
@@ -605,7 +635,8 @@ class pdm_ref_model;
     end
     for (int ch = 0; ch < 4; ch++) begin
       bit muted;
-      muted = !running || ch >= NCH || !active[ch] || mute_count[ch] > 0;
+      muted = !running || ch >= NCH || !active[ch] || mute_count[ch] > 0 ||
+          edge_count < unmute_at[ch];
       if (muted != muted_now[ch]) muted_change[ch] = edge_count;
       muted_now[ch] = muted;
     end

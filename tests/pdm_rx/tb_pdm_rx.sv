@@ -11,7 +11,7 @@ module tb_pdm_rx #(
   localparam int NCH = 2 * NUM_LINES;
   localparam int CLK_PERIOD = 20;
   localparam int FAIL_PRINT_MAX = 40;
-  localparam int NUM_FILES = 7;
+  localparam int NUM_FILES = 9;
   localparam int SRC_RANDOM = 0;
   localparam int SRC_ZERO = 1;
   localparam int SRC_ONE = 2;
@@ -74,8 +74,12 @@ module tb_pdm_rx #(
   longint nonzero_lane_checks = 0;
   longint fifo_word_checks = 0;
   longint read_checks = 0;
-  longint status_masked = 0;
   bit checking = 1'b0;
+  // STATUS reads of back-to-back bursts: MUTED changes seen between two reads 2 clocks apart
+  longint muted_changes_seen = 0;
+  bit report_muted = 1'b0;
+  longint last_status_cycle = -10;
+  bit [3:0] last_status_muted = 4'h0;
   int dump_fd = 0;
 
   function automatic void fail(input string msg);
@@ -101,7 +105,9 @@ module tb_pdm_rx #(
       "silence",
       "overload",
       "dc_pos",
-      "dc_neg"
+      "dc_neg",
+      "tone1k_a_d12",
+      "tone1k_b_d12"
   };
 
   function automatic void load_streams();
@@ -217,18 +223,28 @@ module tb_pdm_rx #(
         end
       end
       if (s_apb_psel && s_apb_penable) begin
-        bit [31:0] expected, care;
+        bit [31:0] expected;
         expected = model.exp_prdata;
-        care = 32'hFFFF_FFFF;
-        // MUTED changes within a set latency of the model's set edge: the specification
-        // does not give the exact clock, so those bits are not compared near a change.
-        if (!s_apb_pwrite && model.l_addr == A_STATUS)
-          for (int ch = 0; ch < 4; ch++)
-          if (model.edge_count - model.muted_change[ch] < longint'(LAT + 16)) begin
-            care[16+ch] = 1'b0;
-            status_masked++;
-          end
         read_checks++;
+        if (!s_apb_pwrite && model.l_addr == A_STATUS && !model.exp_pslverr) begin
+          if (cycle - last_status_cycle == 2 && s_apb_prdata[19:16] != last_status_muted) begin
+            muted_changes_seen++;
+            if (report_muted)
+              $display(
+                  "MUTED %b -> %b: changed at edge %0d or %0d (model: %0d %0d %0d %0d)",
+                  last_status_muted,
+                  s_apb_prdata[19:16],
+                  model.edge_count - 2,
+                  model.edge_count - 1,
+                  model.muted_change[0],
+                  model.muted_change[1],
+                  model.muted_change[2],
+                  model.muted_change[3]
+              );
+          end
+          last_status_cycle = cycle;
+          last_status_muted = s_apb_prdata[19:16];
+        end
         if (s_apb_pslverr !== model.exp_pslverr)
           fail($sformatf(
                "PSLVERR %b, model %b (addr 0x%03x %s)",
@@ -237,7 +253,7 @@ module tb_pdm_rx #(
                s_apb_paddr,
                s_apb_pwrite ? "write" : "read"
                ));
-        if ((s_apb_prdata & care) !== (expected & care))
+        if (s_apb_prdata !== expected)
           fail($sformatf(
                "PRDATA 0x%08x, model 0x%08x (addr 0x%03x %s)",
                s_apb_prdata,
@@ -296,6 +312,54 @@ module tb_pdm_rx #(
     s_apb_pwrite = 1'($urandom);
     s_apb_paddr = 12'($urandom);
     s_apb_pwdata = 32'($urandom);
+  endtask
+
+  // Back-to-back transfers: the setup phase of each follows the access phase of the one
+  // before with no idle clock. Responses are checked by the model on every access phase.
+  task automatic apb_b2b_phase(input bit write, input bit [11:0] addr, input bit [31:0] wdata);
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = addr;
+    s_apb_pwdata = write ? wdata : 32'($urandom);
+    s_apb_pstrb = write ? 4'hF : 4'($urandom);
+    s_apb_pprot = 3'($urandom);
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+  endtask
+
+  task automatic apb_b2b_end();
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'($urandom);
+    s_apb_paddr = 12'($urandom);
+    s_apb_pwdata = 32'($urandom);
+  endtask
+
+  // A write (completing at the third rising edge after the call's first falling edge) and
+  // then `reads` reads of read_addr, all back to back
+  task automatic apb_write_reads_b2b(input bit [11:0] addr, input bit [31:0] wdata,
+                                     input bit [11:0] read_addr, input int reads);
+    apb_b2b_phase(1'b1, addr, wdata);
+    for (int n = 0; n < reads; n++) apb_b2b_phase(1'b0, read_addr, 32'd0);
+    apb_b2b_end();
+  endtask
+
+  task automatic apb_reads_b2b(input bit [11:0] read_addr, input int reads);
+    for (int n = 0; n < reads; n++) apb_b2b_phase(1'b0, read_addr, 32'd0);
+    apb_b2b_end();
+  endtask
+
+  // Waits, in the middle of a clock, until a write started now completes at edge `edge_w`
+  // of the model's count (apb_write's transfer completes 3 edges after this point).
+  task automatic wait_for_write_edge(input longint edge_w);
+    @(negedge clk);
+    while (model.edge_count < edge_w - 3) @(negedge clk);
+    if (model.edge_count != edge_w - 3)
+      fail($sformatf("bench timing: edge %0d passed, write at %0d missed", model.edge_count, edge_w
+           ));
   endtask
 
   // exp_err: 0 or 1 as the specification states, -1 to leave it to the model alone
@@ -427,6 +491,10 @@ module tb_pdm_rx #(
              cycle_checks, set_checks, nonzero_lane_checks, fifo_word_checks, read_checks);
     $display("model: %0d restarts, %0d stops, %0d dropped, %0d clipped sets, %0d refused",
              model.n_restarts, model.n_stops, model.n_dropped, model.n_clip_sets, model.n_refused);
+    $display(
+        "model: %0d starts, %0d flushes (%0d on a push, %0d full), %0d requests served on V(m)",
+        model.n_starts, model.n_flushes, model.n_flush_on_push, model.n_flush_on_full_push,
+        model.n_serve_on_set);
     if (set_checks == 0) fail("no sample set compared");
     if (error_count == 0) $display("PASS %s", case_name);
     else $display("FAIL %s: %0d errors", case_name, error_count);

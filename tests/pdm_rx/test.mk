@@ -18,7 +18,10 @@ endef
 
 PDM_TESTS := pdm_basic pdm_k48 pdm_snr_default pdm_snr_k48 pdm_response pdm_regs pdm_restart \
              pdm_reset pdm_fifo pdm_stuck pdm_chen pdm_stimuli pdm_random_s1 pdm_random_s2 \
-             pdm_l2_basic pdm_l2_k48 pdm_l2_regs pdm_l2_fifo pdm_l2_random pdm_depth32
+             pdm_l2_basic pdm_l2_k48 pdm_l2_regs pdm_l2_fifo pdm_l2_random pdm_depth32 \
+             pdm_k48_r43 pdm_l2_k48_r43 pdm_snr_k48_r43 pdm_onfly pdm_l2_onfly pdm_flush_edge \
+             pdm_l2_flush_edge pdm_restart_edge pdm_l2_restart_edge pdm_muted_edge \
+             pdm_l2_muted_edge
 TESTS       += $(PDM_TESTS)
 BLOCK_TESTS += $(PDM_TESTS)
 
@@ -42,6 +45,22 @@ $(eval $(call PDM_TEST,pdm_l2_regs,regs,33,120,-GNUM_LINES=2))
 $(eval $(call PDM_TEST,pdm_l2_fifo,fifo,34,120,-GNUM_LINES=2))
 $(eval $(call PDM_TEST,pdm_l2_random,random,35,120,-GNUM_LINES=2,+count=10))
 $(eval $(call PDM_TEST,pdm_depth32,fifo,36,120,-GFIFO_DEPTH=32))
+# The 48 kHz-class setting of the targets (DIV 12, R 43, D 2), changes on the fly between the
+# settings, and the exact edges of section 4.1 (a set on a restart or stop edge), section 7
+# (a flush on the edge of a push, FIFO_STATUS back to back) and section 5.7 (MUTED)
+$(eval $(call PDM_TEST,pdm_k48_r43,k48_r43,37,120))
+$(eval $(call PDM_TEST,pdm_l2_k48_r43,k48_r43,38,120,-GNUM_LINES=2,+sets=200))
+PDM_SNR_R43 := $(PDM_MEASURE) snr --name pdm_snr_k48_r43 --clocks 1032 --div 12 \
+               --stimulus-a tone1k_a_d12 --stimulus-b tone1k_b_d12
+$(eval $(call PDM_TEST,pdm_snr_k48_r43,snr_k48_r43,39,180,,+sets=4200 +dump,$(PDM_SNR_R43)))
+$(eval $(call PDM_TEST,pdm_onfly,onfly,40,120,,+count=12))
+$(eval $(call PDM_TEST,pdm_l2_onfly,onfly,41,120,-GNUM_LINES=2,+count=8))
+$(eval $(call PDM_TEST,pdm_flush_edge,flush_edge,42,120,,+count=24))
+$(eval $(call PDM_TEST,pdm_l2_flush_edge,flush_edge,43,120,-GNUM_LINES=2,+count=24))
+$(eval $(call PDM_TEST,pdm_restart_edge,restart_edge,44,120,,+count=14))
+$(eval $(call PDM_TEST,pdm_l2_restart_edge,restart_edge,45,120,-GNUM_LINES=2,+count=14))
+$(eval $(call PDM_TEST,pdm_muted_edge,muted_edge,46,120))
+$(eval $(call PDM_TEST,pdm_l2_muted_edge,muted_edge,47,120,-GNUM_LINES=2))
 
 # Long run outside `make test`: make pdm-long (a long random seed on both line counts)
 $(eval $(call PDM_TEST,pdm_random_long,random,4242,1800,,+count=300 +watchdog=400000000))
