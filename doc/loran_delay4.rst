@@ -757,8 +757,8 @@ RECORD_READY 0 (TRIGGERED, FIRST_CH and PRIMED are kept), one clock before ``mea
 reports it, so that no poll after any command sees the measurement before it.
 
 **IRQ_ENABLE, IRQ_STATUS (0x00C, 0x010).** Bit 0 TRIG (trigger fires), 1 RESULT
-(``ld4_interp`` ``done``), 2 RECORD (record complete), 3 ADC_ERR (a tagged sample with
-``err`` on any channel). Sticky, write 1 to clear (a cause on the same clock wins);
+(``ld4_interp`` ``done``, unless a soft reset meets it, 8.5), 2 RECORD (record complete),
+3 ADC_ERR (a tagged sample with ``err`` on any channel). Sticky, write 1 to clear (a cause on the same clock wins);
 ``irq`` is a registered ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
 **THRESH, HOLDOFF, PRETRIG, WINDOW.** As ``registers.rst``; THRESH applies to all four
@@ -832,8 +832,8 @@ A result set is unread from the clock ``ld4_interp`` publishes it until a read o
 RESULT_LAG or of any Pp_LAG completes, or a soft reset. A publish while the previous set is
 unread sets STATUS.RESULT_OVERRUN. A read that completes on the publish clock returned the
 old set, counts as its read, and leaves the new one unread (``registers.rst`` section 4).
-A soft reset on the publish clock wins: the new set is cleared at once, is not unread and
-sets no overrun.
+A soft reset on the publish clock wins: the new set is cleared at once, is not unread,
+sets no overrun and raises no RESULT interrupt.
 
 8.6 Typical use
 ---------------
@@ -949,7 +949,8 @@ ld4_interp_random      random (k, a, b, c) with b >= a, b >= c on fixed seeds, m
                        values, against the model bit for bit
 ld4_regs_unit          reset values, RW and W1C with PSTRB, every rule of 8.4, STATUS
                        fields and aliases, CORR_INDEX over three pairs and its wrap, wait
-                       states within 3, interrupts, result overrun through each LAG alias
+                       states within 3, interrupts, result overrun through each LAG alias,
+                       a soft reset on, before and after a publish (RESULT interrupt, overrun)
 ld4_top_impulse        impulses with known integer delays of both signs on the three pairs
                        at once (different delays per pair): T, 3 x 293 values over APB,
                        lags, neighbours, interpolated lags, ns and record against the model;

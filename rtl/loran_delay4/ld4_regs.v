@@ -562,7 +562,8 @@ module ld4_regs #(
   always @* begin
     irq_cause = {IRQ_COUNT{1'b0}};
     irq_cause[`L4_IRQ_TRIG] = trig_sample;
-    irq_cause[`L4_IRQ_RESULT] = res_done;
+    // A publish that meets a soft reset is cleared at once: no result, so no RESULT cause.
+    irq_cause[`L4_IRQ_RESULT] = res_done & ~soft_reset;
     irq_cause[`L4_IRQ_RECORD] = rec_done;
     irq_cause[`L4_IRQ_ADC_ERR] = s_valid & (|s_err);
   end

@@ -275,6 +275,8 @@ module tb_ld4_regs;
   int cmd_count[4];  // arm, abort, soft reset, sw trig pulses seen
   int unsigned tagged_count = 0;
   int unsigned trig_time = 0;
+  int irq_high_clocks = 0;  // clocks with irq high, to catch a pulse between two reads
+  int soft_reset_latency = 0;  // clocks from the start of a SOFT_RESET write to meas_ctrl's pulse
 
   always @(posedge clk) begin
     cycle++;
@@ -283,6 +285,7 @@ module tb_ld4_regs;
       cmd_count[1] += cmd_abort;
       cmd_count[2] += cmd_soft_reset;
       cmd_count[3] += cmd_sw_trig;
+      if (irq === 1'b1) irq_high_clocks++;
       if (s_valid) begin
         if (s_trig) trig_time = tagged_count;
         tagged_count++;
@@ -1078,10 +1081,44 @@ module tb_ld4_regs;
     check_pair_blocks("results kept by ABORT");
   endtask
 
+  // A SOFT_RESET write with ld4_interp's done `offset` clocks from meas_ctrl's soft-reset
+  // pulse: 0 on its clock, -1 the clock before, +1 the clock after. The offset 0 call
+  // measures the pulse's latency from the write, which the offset -1 call needs.
+  task automatic soft_reset_near_publish(input int offset, input pair_result_t results[NumPairs]);
+    fork
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h4);
+      begin
+        if (offset < 0) begin
+          if (soft_reset_latency < 1) fail("bench: soft-reset latency not measured");
+          tick(soft_reset_latency - 1);
+          if (mc_soft_reset === 1'b1) fail("bench: soft-reset pulse before the publish");
+          publish(results, 1'b0);
+          if (mc_soft_reset !== 1'b1)
+            fail("bench: no soft-reset pulse on the clock after the publish");
+        end else begin
+          int clocks = 0;
+          while (clocks < 10 && mc_soft_reset !== 1'b1) begin
+            tick(1);
+            clocks++;
+          end
+          if (mc_soft_reset !== 1'b1) fail("bench: no soft-reset pulse after SOFT_RESET");
+          if (offset == 0) soft_reset_latency = clocks;
+          else begin
+            tick(offset);
+            if (mc_soft_reset === 1'b1) fail("bench: soft-reset pulse longer than one clock");
+          end
+          publish(results, 1'b0);
+        end
+      end
+    join
+  endtask
+
   // The overrun rule through every LAG alias, and a read on the publish clock.
   task automatic case_overrun();
     logic [31:0] status;
     pair_result_t results[NumPairs];
+    int irq_count_before;
+    int publish_offset[2] = '{-1, 1};
     logic [11:0] lag_alias[4] = '{
         `L4_REG_RESULT_LAG,
         `L4_REG_P1_LAG,
@@ -1182,18 +1219,26 @@ module tb_ld4_regs;
     write_reg(`L4_REG_STATUS, 32'h1 << `L4_STATUS_RESULT_OVERRUN);
     new_results(results);
     measurement(4'b0001, results);
+    // It raises no RESULT interrupt either: IRQ_STATUS clear before, RESULT the only enabled
+    // cause, and neither the RESULT bit nor irq afterwards.
+    write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+    rw_write(`L4_REG_IRQ_ENABLE, 32'h1 << `L4_IRQ_RESULT, 4'hF);
+    tick(1);
+    if (irq !== 1'b0) fail("irq high with IRQ_STATUS cleared before the soft reset");
+    irq_count_before = irq_high_clocks;
     new_results(results);
-    fork
-      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h4);
-      begin
-        for (int i = 0; i < 10 && mc_soft_reset !== 1'b1; i++) tick(1);
-        if (mc_soft_reset !== 1'b1) fail("bench: no soft-reset pulse after SOFT_RESET");
-        publish(results, 1'b0);
-      end
-    join
+    soft_reset_near_publish(0, results);
     first_kept = 4'b0000;
     foreach (published[pair]) published[pair] = '{default: 0};
     tick(3);
+    if (irq !== 1'b0 || irq_high_clocks != irq_count_before)
+      fail($sformatf(
+           "irq high for %0d clocks from a set published on the soft-reset clock",
+           irq_high_clocks - irq_count_before
+           ));
+    expect_reg(`L4_REG_IRQ_STATUS, 32'h0,
+               "IRQ_STATUS.RESULT from a set published on the soft-reset clock",
+               32'h1 << `L4_IRQ_RESULT);
     read_status(status);
     if (status[`L4_STATUS_RESULT_OVERRUN])
       fail("RESULT_OVERRUN from a set published on the soft-reset clock");
@@ -1204,6 +1249,33 @@ module tb_ld4_regs;
     read_status(status);
     if (status[`L4_STATUS_RESULT_OVERRUN])
       fail("RESULT_OVERRUN: the set published on the soft-reset clock was left unread");
+    // A publish one clock before the soft-reset pulse is an ordinary one: it sets RESULT,
+    // which the soft reset keeps (sticky), while the set itself is cleared. One clock after
+    // the pulse it is a new publish: RESULT set and the set held.
+    foreach (publish_offset[i]) begin
+      write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+      tick(1);
+      if (irq !== 1'b0) fail("irq high with IRQ_STATUS cleared before the soft reset");
+      new_results(results);
+      soft_reset_near_publish(publish_offset[i], results);
+      first_kept = 4'b0000;
+      if (publish_offset[i] < 0) foreach (published[pair]) published[pair] = '{default: 0};
+      tick(3);
+      expect_reg(`L4_REG_IRQ_STATUS, 32'h1 << `L4_IRQ_RESULT, $sformatf(
+                 "IRQ_STATUS.RESULT from a publish %0d clock(s) from the soft-reset pulse",
+                 publish_offset[i]
+                 ), 32'h1 << `L4_IRQ_RESULT);
+      if (irq !== 1'b1)
+        fail($sformatf(
+             "irq low with RESULT enabled after a publish %0d clock(s) from the soft-reset pulse",
+             publish_offset[i]
+             ));
+      check_pair_blocks($sformatf(
+                        "publish %0d clock(s) from the soft-reset pulse", publish_offset[i]),
+                        publish_offset[i] < 0);
+    end
+    write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+    rw_write(`L4_REG_IRQ_ENABLE, 32'h0, 4'hF);
   endtask
 
   // ---------------------------------------------------------------------------------------
