@@ -712,7 +712,7 @@ figure (target)                                value, measured by
 bit-exact sets and FIFO, every tested setting  every set of the stream and the FIFO equal to the
                                                model's at the default, the 48 kHz-class and the
                                                DIV 16 / R 32 / D 2 settings, one and two lines
-                                               (``make test``, the pdm_ tests; ``make pdm-long``)
+                                               (``make test``, the ``pdm_*`` tests; ``make pdm-long``)
 SNR at the default setting (>= 80 dB)          80.11 / 80.24 dB for the two channels at GAIN 5;
                                                the modulator alone 80.16 / 80.55 dB
                                                (``make run-pdm_snr_default``)
