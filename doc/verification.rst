@@ -98,7 +98,9 @@ top_random_s2       with the reference model run along them: legal and illegal w
                     CORR_DATA read back to back with ARM, while armed (refused) and between
                     measurements (right data); nonzero leading bits, sdata stuck high and
                     low for whole frames, a converter answering inside and past the 60 ns
-                    sampling budget; hard and soft resets mid-frame, mid-sweep and in the
+                    sampling budget and later than one sclk period (90 ns; the frames
+                    delivered that late counted as a MEASURE line); hard and soft resets
+                    mid-frame, mid-sweep and in the
                     idle clocks; impulse pairs with random delays over -146..+146, noise
                     and amplitude. Every register read, PSLVERR, ``irq`` level, result,
                     record and correlation value against the model; counts of triggers,

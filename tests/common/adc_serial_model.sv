@@ -24,6 +24,15 @@ module adc_serial_model #(
   int bit_index = 0;
   logic [FRAME_BITS-1:0] frame_bits;
 
+  // Access times delivered, for the bench's report: the largest, and the frames with a
+  // transition delivered more than one sclk period (12.5 MHz) after its launching edge.
+  int unsigned sclk_period_ns = 80;
+  realtime max_access_time = 0.0;
+  int unsigned long_access_frames = 0;
+  int unsigned frames_started = 0;
+  int unsigned last_long_frame = 0;
+  bit long_frame_seen = 1'b0;
+
   initial sdata = 1'b0;
 
   // Load a waveform and restart the frame count (call at hard reset release).
@@ -53,11 +62,53 @@ module adc_serial_model #(
     return bits;
   endfunction
 
+  // ---- launch ----------------------------------------------------------------------------
+  // Each transition waits in its own process for its own access time, so a converter slower
+  // than one sclk period still delivers every bit in order, one period apart. An
+  // intra-assignment delay would not: Verilator keeps one pending value per statement, and
+  // overlapping launches would all deliver the latest.
+  function automatic void note_delivery(input realtime launch_time, input int unsigned delay_ns,
+                                        input int unsigned frame);
+    realtime access_time;
+    access_time = $realtime - launch_time;
+    if (access_time - delay_ns * 1ns > 1ps || delay_ns * 1ns - access_time > 1ps)
+      $display(
+          "FAIL %m: a transition launched at %0.3f ns arrived after %0.3f ns, not %0d ns",
+          launch_time,
+          access_time,
+          delay_ns
+      );
+    if (access_time > max_access_time) max_access_time = access_time;
+    if (access_time > sclk_period_ns * 1ns && !(long_frame_seen && last_long_frame == frame)) begin
+      long_access_frames++;
+      last_long_frame = frame;
+      long_frame_seen = 1'b1;
+    end
+  endfunction
+
+  task automatic launch(input logic value);
+    fork
+      automatic logic launched_value = value;
+      automatic int unsigned delay_ns = tdo_ns;
+      automatic realtime launch_time = $realtime;
+      automatic int unsigned frame = frames_started;
+      begin
+        #(delay_ns * 1ns);
+        // Non-blocking, as a pin driven from outside: a transition that lands on a clock
+        // edge is seen after it, never raced against the edge's sampling.
+        sdata <= launched_value;
+        note_delivery(launch_time, delay_ns, frame);
+      end
+    join_none
+  endtask
+
+  // ---- frame ------------------------------------------------------------------------------
   // A start on an sclk rising edge (re)starts the frame.
   always @(posedge sclk) begin
     if (start) begin
       frame_bits = frame_for(frame_count);
       frame_count++;
+      frames_started++;
       start_seen = 1'b1;
       in_frame   = 1'b1;
       bit_index  = 0;
@@ -68,12 +119,11 @@ module adc_serial_model #(
   always @(negedge sclk) begin
     if (in_frame && start_seen) begin
       if (bit_index < FRAME_BITS) begin
-        automatic logic next_bit = frame_bits[FRAME_BITS-1-bit_index];
+        launch(frame_bits[FRAME_BITS-1-bit_index]);
         bit_index++;
-        sdata <= #(tdo_ns * 1ns) next_bit;
       end else begin
         in_frame = 1'b0;
-        sdata <= #(tdo_ns * 1ns) 1'b0;
+        launch(1'b0);
       end
     end
   end

@@ -34,6 +34,8 @@ REG_PHASE = 500  # the bench's register traffic after an `at`
 # LATE_NS_SAFE gives the right bit, one answering after LATE_NS_MIN the bit before it.
 LATE_NS_SAFE = 55
 LATE_NS_MIN = 65
+# A converter answering after LATE_NS_MAX would give the bit two before: not modelled.
+LATE_NS_MAX = 135
 # The bench finishes reading a measurement back within this many sample periods of its end
 # (about 13,000 clocks: 17 periods at the shortest legal SAMPLE_DIV of 768).
 READBACK_PERIODS = 24
@@ -586,6 +588,8 @@ class Model:
             if kind == "stuck":
                 # High: the leading bits are ones, a bad frame. Low: a good frame of code 0.
                 (self.bad if value else self.stuck_low)[channel].update(frames)
+            elif value > LATE_NS_MAX:
+                raise SystemExit(f"model: converter delay {value} ns is beyond one bit late")
             elif value >= LATE_NS_MIN:
                 self.late[channel].update(frames)
             elif value > LATE_NS_SAFE:

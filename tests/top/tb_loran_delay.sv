@@ -89,6 +89,7 @@ module tb_loran_delay #(
   // Pin faults of the plan: sdata held at a level for whole frames, or the converter's
   // access time stretched, from phase 0 of a frame to phase 0 of the next.
   localparam int TDO_NS = 15;
+  localparam int SCLK_NS = 4 * CLOCK_NS;
   bit [1:0] pin_stuck = 2'b00;
   bit [1:0] pin_level = 2'b00;
   int       stuck_frames      [2][int];
@@ -96,6 +97,9 @@ module tb_loran_delay #(
 
   assign m_adc0_sdata = pin_stuck[0] ? pin_level[0] : adc0_model_sdata;
   assign m_adc1_sdata = pin_stuck[1] ? pin_level[1] : adc1_model_sdata;
+
+  // Frames whose converter the plan makes slower than one sclk period, both channels.
+  int slow_frames_asked = 0;
 
   // ---- failure reporting ------------------------------------------------------------------
   longint abs_cycle = 0;
@@ -143,6 +147,10 @@ module tb_loran_delay #(
       end
       u_adc0.tdo_ns = late_frames[0].exists(frame) ? late_frames[0][frame] : TDO_NS;
       u_adc1.tdo_ns = late_frames[1].exists(frame) ? late_frames[1][frame] : TDO_NS;
+      for (int channel = 0; channel < 2; channel++) begin
+        if (late_frames[channel].exists(frame) && late_frames[channel][frame] > SCLK_NS)
+          slow_frames_asked++;
+      end
     end
   end
 
@@ -429,6 +437,25 @@ module tb_loran_delay #(
     end
   endtask
 
+  // The converters' access times as delivered: the largest, and the frames later than one sclk
+  // period, which must be the ones the plan asked for.
+  function automatic void check_access_times();
+    int unsigned long_frames;
+    realtime longest;
+    long_frames = u_adc0.long_access_frames + u_adc1.long_access_frames;
+    longest = u_adc0.max_access_time > u_adc1.max_access_time ? u_adc0.max_access_time
+        : u_adc1.max_access_time;
+    $display(
+        "MEASURE %s converter access time up to %0.1f ns; %0d frames later than one sclk period (%0d ns) delivered, %0d asked by the plan",
+        test_name, longest, long_frames, SCLK_NS, slow_frames_asked);
+    if (long_frames != slow_frames_asked)
+      fail($sformatf(
+           "%0d frames delivered later than one sclk period, the plan asked for %0d",
+           long_frames,
+           slow_frames_asked
+           ));
+  endfunction
+
   // ---- plan reader ------------------------------------------------------------------------------
   int fd;
 
@@ -698,6 +725,8 @@ module tb_loran_delay #(
     if (!$value$plusargs("plan=%s", plan_file)) plan_file = "expected.txt";
     if (!$value$plusargs("wave=%s", wave_file)) wave_file = "wave.hex";
     void'($value$plusargs("test=%s", test_name));
+    u_adc0.sclk_period_ns = SCLK_NS;
+    u_adc1.sclk_period_ns = SCLK_NS;
     $readmemh(wave_file, wave_mem);
     fd = $fopen(plan_file, "r");
     if (fd == 0) begin
@@ -969,6 +998,7 @@ module tb_loran_delay #(
                test_name, refused_total, err_total[0], err_total[1]);
       if (!tally_checked) fail("no tally in the expected-value file");
     end
+    if (test_name.substr(0, 9) == "top_random" || slow_frames_asked != 0) check_access_times();
     if (fail_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d failures", test_name, fail_count);
     $finish;
