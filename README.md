@@ -15,7 +15,7 @@ its own page in `doc/`, tests, checkers, proofs and flow settings.
 | `pdm_rx` | PDM microphone decimation front end: CIC and FIR to 16-bit PCM at loran_delay's sample rate or near 48 kHz | `doc/pdm_rx.rst` | built and tested; layout, coverage and mutants not yet run |
 | `quad_enc` | 4X quadrature encoder counter for the microphone positioning stage, up to eight axes | `doc/quad_enc.rst` | built and tested; layout, coverage and mutants not yet run |
 | `dotmatrix` | dot-matrix display driver that shows the measured delay | `doc/dotmatrix.rst` | built and tested; layout, coverage and mutants not yet run |
-| `loran_delay4` | four-channel variant with sub-sample parabolic peak interpolation | `doc/loran_delay4.rst` | specification only, not built |
+| `loran_delay4` | four-channel variant: four serial ADCs, three correlation pairs against channel 0, sub-sample parabolic peak interpolation in lags and nanoseconds | `doc/loran_delay4.rst` | built and tested; layout, coverage and mutants not yet run |
 
 `doc/common.rst` gives what the companion blocks share: the clock and reset rules, the APB
 register conventions and the shared RTL pieces (`apb_reg_if`, `sync_fifo`, `sync_2ff`).
@@ -24,13 +24,13 @@ register conventions and the shared RTL pieces (`apb_reg_if`, `sync_fifo`, `sync
 
 | folder | contents |
 |---|---|
-| `rtl/` | loran_delay's modules, `rtl.f` file list, `loran_delay_defs.vh`; the shared pieces (`sync_2ff.v`, `apb_reg_if.v`, `sync_fifo.v`, SRAM wrappers); one folder per companion block with its modules, `<block>.f` and `<block>_defs.vh` |
+| `rtl/` | loran_delay's modules (adc_if, trig, capbuf and corr also serve loran_delay4 through their channel and pair count parameters), `rtl.f` file list, `loran_delay_defs.vh`; the shared pieces (`sync_2ff.v`, `apb_reg_if.v`, `sync_fifo.v`, SRAM wrappers); one folder per companion block with its modules, `<block>.f` and `<block>_defs.vh` |
 | `checkers/` | bound SystemVerilog checkers, `checkers.f` for loran_delay, a folder and `checkers.f` per companion block |
 | `tests/` | unit benches, top-level benches, NumPy reference model and stimulus generator, SRAM macro models, gate-level bench, a folder per companion block (see `tests/README.md`) |
 | `formal/` | SymbiYosys proofs and their harnesses, a folder per companion block (`formal/README.md`) |
 | `flow/` | constraints, OpenROAD flow settings, power grid, SRAM macro blackboxes, `pnr_report.tcl`; a folder per companion block |
 | `lint/` | Verilator waivers, each with its reason |
-| `doc/` | specification pages |
+| `doc/` | specification pages; `pdm_rx_fir_design.py`, the NumPy design of pdm_rx's FIR tables (it prints the tables and their figures; the RTL table is written by hand) |
 
 ## Test command
 
@@ -81,6 +81,16 @@ to back with an ARM or SOFT_RESET write showed the state from before the command
 clock; STATUS now follows the command from the clock after its write, as the refusal rules
 do (`doc/registers.rst`, section 3).
 
+Since the release, two changes, with the sign-off runs below redone on them where stated:
+- ABORT follows the same rule: from the clock after an ABORT write that meets a running
+  measurement, STATUS shows the measurement ended and the lock and readback rules follow
+  it (before, a poll or a locked-register write back to back with the ABORT still saw it
+  armed for one clock; `doc/registers.rst`, section 3; directed cases in apb_regs_unit).
+- adc_if, trig, capbuf and corr carry channel and pair count parameters for loran_delay4.
+  At loran_delay's values each is proved equivalent to its released logic (same flops);
+  synthesis restructures some gates (6759 cells against 6722) and two SRAM macros sit one
+  level deeper in the hierarchy.
+
 ### Measured targets
 
 The targets are the requirements' figures. Each figure below was printed by `make test`
@@ -102,8 +112,8 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 | mutants | 29 of 30 killed, 1 waived as equivalent (m18, its reason in the table), 0 errors (`make mutants`) |
 | formal proofs | 21 of 21 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3 (`make formal`, every block) |
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
-| `make top-random-long` (outside `make test`) | FAIL: a bench defect in its late-converter frames, see known issues |
-| `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist: started from X with a 20-clock reset, every output 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods; 11 to 14 minutes on a loaded machine. Run on the netlist of the RTL before the STATUS fix (a few gates of the STATUS read path) |
+| `make top-random-long` (outside `make test`) | PASS: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
+| `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (the units with their channel and pair parameters, the STATUS and ABORT rules): started from X with a 20-clock reset, every output 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
 | `make pnr` (outside `make test`) | met on the released RTL: every net routed (10,868), no router DRC violation; slow corner setup +8.515 ns, hold +0.874 ns; fast corner setup +9.829 ns, hold +0.217 ns, at the 20 ns clock with delays on every port (`make pnr`, which ends with `make pnr-report`); 0.47 mm2 of cells and macros (0.16 mm2 of standard cells, among them 3,308 timing-repair buffers) on a 1.2 mm square die. Hold closed on the fourth attempt of the flow settings: a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause and the path breakdown |
 
 
@@ -115,31 +125,29 @@ run (`make pnr BLOCK=name`) come with each block's release and have not been run
 
 | block | tests (`make test`) | proofs (`make formal`) | figures |
 |---|---|---|---|
-| `uart_stream` | 15 unit cases against a host model (UART with a +-2 % baud knob, CTS/RTS, packet decoder with its own CRC) and an APB source model with random waits, PSLVERR and no-answer injection; `us_system`: loran_delay measures an impulse pair and uart_stream dumps it, decoded and compared with the reference model (2048 of 2048 pairs, lag -41); `sync_fifo_d2`, `_d16`, `_d128` for the shared FIFO. `make us-long`: CMD_COUNT saturation and 1500 random iterations | us_apb_master, us_tx, us_rx, sync_fifo | full dump at 3 Mbaud with CTS asserted: no idle bit time (largest start-to-start excess 0.125 clocks over 4185 gaps), `make run-us_throughput`; baud error under 1 % at 115200, 921600 and 3 Mbaud (3 Mbaud -0.10 %), `make run-us_baud`; 6278 cells, 0.111 mm2, `make synth BLOCK=uart_stream`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=uart_stream` |
-| `pdm_rx` | 20 cases against a cycle-accurate reference model and a stereo microphone model driving after each edge with a programmable delay, stimulus from a second-order sigma-delta modulator in NumPy (`tests/pdm_rx/gen_pdm_cases.py`): bit-exact stream and FIFO at the default and the 48 kHz-class settings with one and two lines, registers, restarts and divisor changes on the fly, reset in operation, FIFO overrun and depth 32, stuck data lines, channel enables, tones, sweep, silence, DC and overload, random settings on two seeds; SNR and filter response from the block's output and the coefficient table (`tests/pdm_rx/pdm_measure.py`). `make pdm-long`: 300 and 200 random settings | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2, pdm_cadence_gen, sync_fifo | passband ripple -0.001 .. +0.028 dB (default) and -0.255 .. 0 dB (48 kHz class), target +-0.5 dB; worst band folding onto the passband 60.42 dB at the 48 kHz class (target 60 dB) and 17.61 dB at the default (a figure); SNR and stopband below their targets (known issues), all `make run-pdm_response`, `make run-pdm_snr_default`, `make run-pdm_snr_k48`; 31,726 cells, 0.500 mm2 at NUM_LINES 1, `make synth BLOCK=pdm_rx`; worst setup slack +8.32 ns at the slow corner with ideal clocks, `make floorplan BLOCK=pdm_rx` |
+| `uart_stream` | 15 unit cases against a host model (UART with a +-2 % baud knob, CTS/RTS, packet decoder with its own CRC) and an APB source model with random waits, PSLVERR and no-answer injection; `us_system`: loran_delay measures an impulse pair and uart_stream dumps it, decoded and compared with the reference model (2048 of 2048 pairs, lag -41); `sync_fifo_d2`, `_d16`, `_d128` for the shared FIFO. `make us-long`: CMD_COUNT saturation and 1500 random iterations (PASS: 21 checks over 10,488,575 clocks, 104,679 checks over 15,767,192 clocks) | us_apb_master, us_tx, us_rx, sync_fifo | full dump at 3 Mbaud with CTS asserted: no idle bit time (largest start-to-start excess 0.125 clocks over 4185 gaps), `make run-us_throughput`; baud error under 1 % at 115200, 921600 and 3 Mbaud (3 Mbaud -0.10 %), `make run-us_baud`; 6278 cells, 0.111 mm2, `make synth BLOCK=uart_stream`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=uart_stream` |
+| `pdm_rx` | 31 cases against a cycle-accurate reference model and a stereo microphone model driving after each edge with a programmable delay, stimulus from a second-order sigma-delta modulator in NumPy (`tests/pdm_rx/gen_pdm_cases.py`; NTF zeros placed for the band): bit-exact stream and FIFO at the default, the 48 kHz-class (DIV 12, R 43, D 2, 4.1667 MHz PDM clock) and the DIV 16 / R 32 / D 2 settings with one and two lines, registers, restarts and changes on the fly between the settings, reset in operation, FIFO overrun and depth 32, pushes on a FIFO flush, sets on a restart or stop edge, the MUTED edge clock for clock, stuck data lines, channel enables, tones, sweep, silence, DC and overload, random settings on two seeds; SNR and filter response from the block's output and the coefficient tables (`tests/pdm_rx/pdm_measure.py`). `make pdm-long`: 300 and 200 random settings (PASS) | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2, pdm_cadence_gen, sync_fifo | SNR (target 80 dB, 1 kHz at -6 dBFS, 20 Hz to 0.4 fs_out): 80.11 / 80.24 dB at the default (GAIN 5; the modulator alone 80.16 / 80.55), `make run-pdm_snr_default`; 83.91 / 84.31 dB at the 48 kHz class (the modulator alone 84.67 / 84.79), `make run-pdm_snr_k48_r43`; passband ripple (target +-0.5 dB) -0.419 .. +0.018 dB (default) and -0.438 .. +0.072 dB (48 kHz class); at the 48 kHz class 60.23 dB from 0.6 fs_out up to the PDM Nyquist frequency, FIR images included (target 60), and 60.62 dB for the worst band folding onto the passband (target 60); 18.03 dB folding at the default (a figure), all `make run-pdm_response`; 32,779 cells, 0.526 mm2 at NUM_LINES 1, `make synth BLOCK=pdm_rx`; worst setup slack +9.00 ns at the slow corner with ideal clocks, `make floorplan BLOCK=pdm_rx` |
 | `quad_enc` | 12 cases against a cycle-accurate reference model and an encoder model counting from the ideal motion: motion profiles, filter widths, count rate, events, index, compare, stall and snapshot, two random seeds, NUM_AXES 1 and 8. `make qe-long`: 3 M random operations, the filter at N = 255, PRESCALE = 65535 | qe_count, qe_cmp, qe_apb | count rate without loss at the shortest filter: 50 M counts/s from inputs synchronous to the clock, 25 M counts/s (edges 40 ns apart) from asynchronous pins, `make run-qe_rate`; filter pass and reject widths equal the specification's formulas for nine settings, `make run-qe_filter`; 17,032 cells, 0.249 mm2, `make synth BLOCK=quad_enc`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=quad_enc` |
-| `dotmatrix` | 22 cases against a cycle-accurate reference model and a board model that rebuilds each frame from the pins: every formatting mode over every lag -146..+146 against an independent formatter (`tests/dotmatrix/gen_fmt_cases.py`), speeds of sound, flags, font, scrolling, pixel mode, brightness, timing, underrun, reset, two random seeds, COLS 8, 50 and 256. `make dm-long`: 200,000 random operations | dm_scan_rows, dm_scan_latch, dm_buffers | refresh at the defaults 1000.96 frames/s (target at least 100), `make run-dm_basic`; 65 brightness levels (target at least 64), `make run-dm_bright`; 15,751 cells, 0.235 mm2, `make synth BLOCK=dotmatrix`; worst setup slack +10.58 ns at the slow corner with ideal clocks, `make floorplan BLOCK=dotmatrix` |
-| `loran_delay4` | none: not built | none | specification (`doc/loran_delay4.rst`) and register header only |
+| `dotmatrix` | 22 cases against a cycle-accurate reference model and a board model that rebuilds each frame from the pins: every formatting mode over every lag -146..+146 against an independent formatter (`tests/dotmatrix/gen_fmt_cases.py`), speeds of sound, flags, font, scrolling, pixel mode, brightness, timing, underrun, reset, two random seeds, COLS 8, 50 and 256. `make dm-long`: 200,000 random operations (PASS: 10,760,058 clocks, 170,868 APB transfers, 1119 frames) | dm_scan_rows, dm_scan_latch, dm_buffers | refresh at the defaults 1000.96 frames/s (target at least 100), `make run-dm_basic`; 65 brightness levels (target at least 64), `make run-dm_bright`; 15,751 cells, 0.235 mm2, `make synth BLOCK=dotmatrix`; worst setup slack +10.58 ns at the slow corner with ideal clocks, `make floorplan BLOCK=dotmatrix` |
+| `loran_delay4` | 7 top-level tests against a NumPy reference model written from the specification (`tests/loran_delay4/ld4_model.py`) with four serial-ADC models: impulses with integer delays of both signs and different delays per pair, fractional delays made by band-limited interpolation, delays of -146 and +146, clipping, silence and a tone by software trigger, hard and soft resets mid-frame, aborts on every clock around the trigger, the last sweep and the interpolation, every PSLVERR rule, and a statistics run of noisy impulses (24 pairs at SAMPLE_DIV 768); 9 unit tests: `ld4_interp` against the model (every degenerate case, both roundings' ties, abort and soft reset on every clock of a run, 20000 random runs, NS_PER_SAMPLE 22720 and 15360), `ld4_regs`, and adc_if, trig, capbuf and corr at four channels and three pairs | ld4_corr_sweep, ld4_interp_div | first write-back 7 clocks after the sample strobe (target under 16) for all three pairs, 293 consecutive write-backs in every sweep, results published 71 clocks after the last write-back (target at most 80), `make run-ld4_top_impulse`; start period 1136 clocks in all 4313 periods across resets (target exactly 1136), `make run-ld4_top_resets`; integer lag equal to the model's in 24 of 24 pairs (target 95 %), interpolated lag and correlation values bit for bit in every case, all `ld4_top_*` tests; interpolated-lag error against the true fractional delay RMS 0.035 / worst 0.064 samples for clean impulses (`make run-ld4_top_frac`), RMS 0.087 / worst 0.205 samples for noisy ones (`make run-ld4_top_stats`), figures; divider exactly 17 clocks a pair, `make formal-ld4_interp_div`; 20,047 cells, 0.317 mm2 of cells and 0.601 mm2 of seven SRAM macros, `make synth BLOCK=loran_delay4`; worst setup slack +9.43 ns at the slow corner with ideal clocks at the floorplan stage |
 
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| pdm_rx: SNR of at least 80 dB (1 kHz at -6 dBFS through a second-order modulator, 20 Hz to 0.4 of the output rate) missed: 79.73 / 79.69 dB at the default setting, 77.16 / 78.03 dB at the 48 kHz-class setting (`make run-pdm_snr_default`, `make run-pdm_snr_k48`; both fail, listed in `KNOWN_FAIL`) | the second-order 1-bit stimulus modulator itself reaches only 80.16 / 80.55 and 77.13 / 78.12 dB over the same band; the decimator costs at most 0.9 dB, so the miss lies in what a second-order 1-bit modulator gives at this oversampling ratio, not in the block |
-| pdm_rx: at the 48 kHz-class setting, attenuation from 0.6 of the output rate up is 54.91 dB at 1.53 fs_out (target 60 dB); 88.8 dB over 0.6 .. 1.0 fs_out; the worst band folding onto the passband 60.42 dB, 0.42 dB above its target (`make run-pdm_response` fails, listed) | FIR2's transition band mirrored about the CIC output rate; closing it needs a new FIR2 table or a steeper CIC, a change of the specification's coefficient table |
-| pdm_rx: pdm_chen fails its own coverage check (more than 30 channel starts wanted, its seed draws fewer); every stream and register value matches the model (listed) | a test defect: the case's draws, not the design |
-| pdm_rx: not exercised by a test: a set pushed on the edge of a FIFO flush, a FIFO_STATUS read back to back with the flush, a set falling on a restart edge (the model takes it as abandoned; the page does not say), the clock at which STATUS.MUTED falls | the cases leave an idle clock after each transfer and time flushes at random |
-| pdm_rx: each FIR delay line rotates on every MAC clock (48 x 24 flops a channel toggle 48 times a set), and the block is 0.5 mm2 at NUM_LINES 1 | works and meets timing; a RAM-based delay line would cut area and power |
-| loran_delay: `make top-random-long` fails (44 mismatches, first in case 10: a record of frames where the converter answers 90 ns late) | a bench defect, not the design: the serial-ADC model launches each bit with an intra-assignment delay, and under Verilator an access time longer than one sclk period (80 ns) delivers the latest launch's value, so 90 ns frames reach the design on time; the design samples at phase 7 + 4i as `doc/spec.rst` section 3.2 states. A bench that gives each transition its own process passes the long seed, but its build at the default sample period ran out of memory twice on this machine, so it is not in. top_random_s1 and s2 pass, but one of their five late frames asks for 90 ns, so their pass does not show that a converter later than one sclk period is modelled |
+| pdm_rx: at DIV 16 / R 32 / D 2 (48.828 kHz, a legal, tested setting that no longer carries the 48 kHz-class targets) the SNR is 77.14 / 78.06 dB (`make run-pdm_snr_k48` checks 80 dB and fails; listed in `KNOWN_FAIL`) | the second-order 1-bit stimulus modulator alone gives 77.13 / 78.12 dB at 3.125 MHz over that band; the 48 kHz-class setting runs the PDM clock at 4.1667 MHz, where the targets are met |
+| pdm_rx: the targets are met with thin margins: default-setting SNR by 0.11 dB on one channel (80.11 dB, at GAIN 5, the page's setting for it; 79.85 dB at the reset GAIN 4), attenuation from 0.6 fs_out at the 48 kHz class by 0.23 dB (60.23 dB at 1.52 fs_out) | the SNR is the second-order modulator's (80.16 dB alone); the attenuation near 1.6 fs_out, and the CIC folding onto the passband edge, are bounded by an order-5 CIC at about 60.7 dB for any FIR table within the ripple budget (`doc/pdm_rx.rst` section 5.1); more margin needs an order-6 CIC |
+| pdm_rx: each FIR delay line rotates on every MAC clock (56 x 24 flops a channel toggle 56 times a set), and the block is 0.526 mm2 at NUM_LINES 1 | works and meets timing; a RAM-based delay line would cut area and power |
 | loran_delay: the random plans exercise a read back to back with ARM from IDLE only, and keep commands a few clocks clear of a record's completion, a peak's done, the end of a measurement and the sample strobe | those clocks are covered by top_aborts and the unit tests; a back-to-back read after SOFT_RESET or an ignored ARM is covered by apb_regs_unit |
-| loran_delay: `make gls` ran on the netlist of the RTL before the STATUS fix | the fix changes a few gates of the STATUS read path; not rerun on the new netlist |
-| loran_delay4 (four channels, parabolic interpolation) | not built: its specification and register header are written (`doc/loran_delay4.rst`); the RTL follows loran_delay's release, since it changes loran_delay's units through parameters |
-| companion blocks: no layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above |
-| uart_stream: `make us-long` not rerun since the padding rule of a cut dump was made precise (a block whose MARK_DATA is out is padded whole); the 1500-iteration seed had failed on that rule before | the fifteen unit cases and the system test pass with the precise rule |
+| loran_delay4: each top-level test takes 55 to 100 s on a quiet machine and `ld4_top_stats` about 230 s (the specification's budget: about 60 s each, 3 minutes together) | a measurement needs a full 2048-sample record, about 43 s at SAMPLE_DIV 1136 with every checker bound; the bound checkers take about 70 % of the simulation time |
+| loran_delay4: not exercised at the top: an ABORT racing the completion of the record (every abort round ends before its record completes), a soft reset inside the last sweep or on the publish clock, AUTO_REARM, a result read on its publish clock; the middle of the interpolation run is aborted on every sixth clock only | the unit tests of `ld4_interp` (abort and soft reset on every clock of a run) and `ld4_regs` (AUTO_REARM, the read on the publish clock) cover them at unit level |
+| loran_delay and loran_delay4: STATUS.OUT_OF_RANGE reads the previous result's flag for one clock, as RESULT_VALID rises one clock before the results are published | the released timing of loran_delay, kept by the variant |
+| loran_delay4: `ld4_interp` holds 264 bits of input copies and 207 of per-pair staging (about 500 of its 1045 flops) | reading `peak`'s held results directly would save about 270 flops, at the cost of the unit's input contract |
+| companion blocks: no finished layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above. One layout was started, quad_enc's: stopped in detailed routing after two iterations (20,684 then 12,100 violations, mostly Metal2 shorts and spacing, although global routing showed no overflow at 34 % of Metal2 and Metal3) on a machine loaded by other builds; not finished, no figure |
+| benches: the top-level benches of loran_delay and loran_delay4, and several unit benches, each carry their own APB master tasks and cycle watchdog; the SRAM wrappers and macro models repeat one form per macro | a shared bench include would remove the repetition; the wrappers follow one per macro shape, as the RAM plan names them |
 | uart_stream: on a PREADY timeout the master drops PSEL without PREADY, outside the APB protocol | deliberate, stated in the page: it is how a master gives up on a slave that never answers |
 | quad_enc: counter saturations that need more than 2^31 clocks (SPEED accumulator, EDGE_PERIOD other than from reset, TIMESTAMP and SNAP_COUNT wrap) are not simulated; `qe_apb` is proved at NUM_AXES 2 only; matches of the two compares on consecutive clocks give two consecutive `cmp_out` high cycles | run time; the proof's size; stated in the page |
-| pdm_rx: `make pdm-long` passed before the fix of a channel leaving at a window boundary, not since; the synthesis and floorplan figures are of the RTL before that fix | run time |
-| dotmatrix: `make dm-long` not run; the frame buffers are reset (text to spaces, pixels to 0), unlike the common rule for data storage | the scanner and APB read them from the first frame, so an unknown buffer would show |
+| dotmatrix: the frame buffers are reset (text to spaces, pixels to 0), unlike the common rule for data storage | the scanner and APB read them from the first frame, so an unknown buffer would show |
 | formal harnesses of one block repeat their wiring of the unit under proof (dotmatrix, quad_enc, pdm_rx), and uart_stream's receiver model sits both in a checker and in its proof harness | each proof stands alone; a shared harness module would remove the repetition |
 
