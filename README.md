@@ -114,7 +114,7 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make top-random-long` (outside `make test`) | PASS: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (the units with their channel and pair parameters, the STATUS and ABORT rules): started from X with a 20-clock reset, every output 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
-| `make pnr` (outside `make test`) | met on the released RTL: every net routed (10,868), no router DRC violation; slow corner setup +8.515 ns, hold +0.874 ns; fast corner setup +9.829 ns, hold +0.217 ns, at the 20 ns clock with delays on every port (`make pnr`, which ends with `make pnr-report`); 0.47 mm2 of cells and macros (0.16 mm2 of standard cells, among them 3,308 timing-repair buffers) on a 1.2 mm square die. Hold closed on the fourth attempt of the flow settings: a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause and the path breakdown |
+| `make pnr` (outside `make test`) | met on the present RTL (the parameterized units and the ABORT rule): every net routed (10,899), no router DRC violation; slow corner setup +7.419 ns, hold +0.954 ns; fast corner setup +9.735 ns, hold +0.278 ns, at the 20 ns clock with delays on every port (`make pnr`, which ends with `make pnr-report`); 0.467 mm2 of cells and macros on a 1.2 mm square die. Hold at the fast corner is closed by the flow settings of the release's fourth attempt (a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause and the path breakdown); on the released RTL the same settings gave setup +8.515 / +9.829 ns and hold +0.874 / +0.217 ns |
 
 
 ## Companion blocks
