@@ -69,7 +69,8 @@ with NumPy, GNU make; for the flow and `make gls`, OpenROAD flow scripts, the IH
 and Icarus Verilog 13. `.ci/run` checks for the test command's tools and runs it; it fails
 when one is missing.
 
-On an 8-core machine with a layout run beside it, lint, test, elab and formal took 21 minutes and coverage with mutants 10 (measured in two runs, see the release section); the long parts are the top-level tests' builds and runs.
+On an 8-core machine with nothing else running, `.ci/run` took 29.6 minutes (1776 s) for the
+whole test command; the long parts are the top-level tests' builds and runs.
 
 ## loran_delay release 1.0
 
@@ -107,10 +108,10 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | passes: lint of all five tops; 91 tests passed, 0 failed, and the 4 listed known-issue tests of pdm_rx failed as listed; elab of all five tops; 21 proofs; coverage and mutants as below. The first full run stopped at coverage, which counted the companion blocks' shared checker cover points; with coverage taken over loran_delay's own checkers, `make coverage mutants` was rerun on the tree with that fix and passed |
-| RTL line and branch coverage (goal 90 %) | 100 % of lines (99 / 99) and of branches (220 / 220) of loran_delay's RTL; every checker cover point hit (47 / 47) (`make coverage`) |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | passes on the present tree in 1776 s: lint of all six tops; 121 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage and mutants as below |
+| RTL line and branch coverage (goal 90 %) | 100 % of lines (102 / 102) and of branches (216 / 216) of loran_delay's RTL; every checker cover point hit (46 / 46) (`make coverage`) |
 | mutants | 29 of 30 killed, 1 waived as equivalent (m18, its reason in the table), 0 errors (`make mutants`) |
-| formal proofs | 21 of 21 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3 (`make formal`, every block) |
+| formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make top-random-long` (outside `make test`) | PASS: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (the units with their channel and pair parameters, the STATUS and ABORT rules): started from X with a 20-clock reset, every output 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |

@@ -33,6 +33,6 @@ Every bench has a cycle watchdog that prints `FAIL` and stops.
 Folders: `common/` shared bench parts (serial-ADC model), `models/` SRAM macro models,
 `unit/<unit>/` unit benches (also the shared `sync_2ff` and `sync_fifo`), `top/` the
 top-level benches, `gls/` the gate-level bench (`make gls`), `model/` the NumPy reference
-model and stimulus generator, `uart_stream/`, `pdm_rx/`, `quad_enc/`, `dotmatrix/` the
-companion blocks' benches and models, `cases/` stimulus the project generates (a folder per
+model and stimulus generator, `uart_stream/`, `pdm_rx/`, `quad_enc/`, `dotmatrix/`,
+`loran_delay4/` (its unit benches in `loran_delay4/unit/`) the companion blocks' benches and models, `cases/` stimulus the project generates (a folder per
 companion block), `fixtures/` files taken from elsewhere.
