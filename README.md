@@ -145,7 +145,8 @@ run (`make pnr BLOCK=name`) come with each block's release and have not been run
 | loran_delay4: not exercised at the top: an ABORT racing the completion of the record (every abort round ends before its record completes), a soft reset inside the last sweep or on the publish clock, AUTO_REARM, a result read on its publish clock; the middle of the interpolation run is aborted on every sixth clock only | the unit tests of `ld4_interp` (abort and soft reset on every clock of a run) and `ld4_regs` (AUTO_REARM, the read on the publish clock) cover them at unit level |
 | loran_delay and loran_delay4: STATUS.OUT_OF_RANGE reads the previous result's flag for one clock, as RESULT_VALID rises one clock before the results are published | the released timing of loran_delay, kept by the variant |
 | loran_delay4: `ld4_interp` holds 264 bits of input copies and 207 of per-pair staging (about 500 of its 1045 flops) | reading `peak`'s held results directly would save about 270 flops, at the cost of the unit's input contract |
-| companion blocks: no finished layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above. One layout was started, quad_enc's: stopped in detailed routing after two iterations (20,684 then 12,100 violations, mostly Metal2 shorts and spacing, although global routing showed no overflow at 34 % of Metal2 and Metal3) on a machine loaded by other builds; not finished, no figure |
+| companion blocks: no finished layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above |
+| quad_enc: the layout does not route clean; two attempts, both stopped in detailed routing: the flow settings of `flow/quad_enc/config.mk` (760 um die, PLACE_DENSITY 0.60): 20,684 then 12,100 violations after two iterations; a 900 um die at PLACE_DENSITY 0.45 (not committed): 19,220, 10,791, 10,220 after three (best figure). Nearly all are Metal2 shorts and spacing, global routing shows no overflow (34 % of Metal2 and Metal3), and the count does not follow the density | cause not found; loran_delay's layout, with the same power grid and platform, routes with no violation |
 | benches: the top-level benches of loran_delay and loran_delay4, and several unit benches, each carry their own APB master tasks and cycle watchdog; the SRAM wrappers and macro models repeat one form per macro | a shared bench include would remove the repetition; the wrappers follow one per macro shape, as the RAM plan names them |
 | uart_stream: on a PREADY timeout the master drops PSEL without PREADY, outside the APB protocol | deliberate, stated in the page: it is how a master gives up on a slave that never answers |
 | quad_enc: counter saturations that need more than 2^31 clocks (SPEED accumulator, EDGE_PERIOD other than from reset, TIMESTAMP and SNAP_COUNT wrap) are not simulated; `qe_apb` is proved at NUM_AXES 2 only; matches of the two compares on consecutive clocks give two consecutive `cmp_out` high cycles | run time; the proof's size; stated in the page |
