@@ -298,10 +298,10 @@ module apb_regs (
   wire buf_index_bad = (buf_index_merged >= BUF_DEPTH);
   wire corr_index_bad = (corr_index_merged >= NUM_LAGS);
 
-  // "Armed" starts on the clock after an ARM write completes, before meas_ctrl reports it,
-  // and ends on the clock after an ABORT write completes; the record and result are gone
-  // from the clock after a SOFT_RESET write completes.
-  wire armed_now = (armed & ~abort_taking) | arm_pending_reg;
+  // "Armed" is STATUS.ARMED: it starts on the clock after an ARM write completes, before
+  // meas_ctrl reports it, and ends on the clock after an ABORT write that meets a measurement,
+  // or a SOFT_RESET write, completes; the record and result are gone from then on too.
+  wire armed_now = ((armed & ~abort_taking) | arm_pending_reg) & ~soft_reset_pending_reg;
   wire buf_read_ok = ~armed_now & rec_valid & ~abort_taking & ~soft_reset_pending_reg;
   wire corr_read_ok = ~armed_now & result_valid & ~abort_taking & ~soft_reset_pending_reg;
 

@@ -328,6 +328,12 @@ module corr #(
   wire [WORD_W-1:0] odd_word;
   wire [LANES_W-1:0] bank_rdata;
 
+  // Readback request, index and bank select, one clock apart.
+  reg rb_req_reg;
+  reg [LAG_W-1:0] rb_index_reg;
+  reg rd_bank_reg;
+  reg rd_valid_reg;
+
   // Every lane's stage registers and next values as vectors over the lane index.
   wire [SAMPLE_W*NUM_PAIRS-1:0] x_lanes;
   wire [SAMPLE_W*NUM_PAIRS-1:0] x_next;
@@ -436,9 +442,11 @@ module corr #(
   wire               odd_rd = b_valid_reg & ~sweep_first_reg & b_lag_reg[0];
   wire               even_wr = e_valid_reg & ~e_lag_reg[0];
   wire               odd_wr = e_valid_reg & e_lag_reg[0];
-  wire               even_rb = rd_req & ~rd_index[0];
-  wire               odd_rb = rd_req & rd_index[0];
-  wire [BANK_AW-1:0] rd_addr = rd_req ? rd_index[LAG_W-1:1] : b_lag_reg[LAG_W-1:1];
+  // The readback request is registered (rb_req_reg, below) before it reaches the banks, so
+  // that no path runs from the APB ports to a macro pin.
+  wire               even_rb = rb_req_reg & ~rb_index_reg[0];
+  wire               odd_rb = rb_req_reg & rb_index_reg[0];
+  wire [BANK_AW-1:0] rd_addr = rb_req_reg ? rb_index_reg[LAG_W-1:1] : b_lag_reg[LAG_W-1:1];
   wire [BANK_AW-1:0] wr_addr = e_lag_reg[LAG_W-1:1];
   wire [ WORD_W-1:0] acc_wdata = {{(WORD_W - LANES_W) {1'b0}}, sum_lanes};
   wire               even_req = even_rd | even_wr | even_rb;
@@ -495,28 +503,25 @@ module corr #(
     end
   endgenerate
 
-  // Readback: the bank answers the clock after the request, its word is registered a clock
-  // later (rd_valid two clocks after rd_req).
-  reg               rd_pending_reg;
-  reg               rd_bank_reg;
-  reg               rd_valid_reg;
-  reg [LANES_W-1:0] rd_data_reg;
-
+  // Readback: the request and index are registered, the bank takes them on the next clock
+  // and its word is valid the clock after (rd_valid two clocks after rd_req), straight from
+  // the macro through the bank select.
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_pending_reg <= 1'b0;
-      rd_bank_reg    <= 1'b0;
-      rd_valid_reg   <= 1'b0;
+      rb_req_reg   <= 1'b0;
+      rd_valid_reg <= 1'b0;
     end else begin
-      rd_pending_reg <= rd_req;
-      rd_bank_reg    <= rd_index[0];
-      rd_valid_reg   <= rd_pending_reg;
+      rb_req_reg   <= rd_req;
+      rd_valid_reg <= rb_req_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_pending_reg) rd_data_reg <= rd_bank_reg ? odd_word[LANES_W-1:0] : even_word[LANES_W-1:0];
+    if (rd_req) rb_index_reg <= rd_index;
+    if (rb_req_reg) rd_bank_reg <= rb_index_reg[0];
   end
+
+  wire [LANES_W-1:0] rd_word = rd_bank_reg ? odd_word[LANES_W-1:0] : even_word[LANES_W-1:0];
 
   // The words' upper bits are written as zero and never used; cfg_window bit 10 only ever
   // says W = 1024, which the 10-bit last-sweep index already covers.
@@ -538,6 +543,6 @@ module corr #(
   assign acc_wr_valid = e_valid_reg;
   assign acc_wr_index = e_lag_reg;
   assign rd_valid     = rd_valid_reg;
-  assign rd_data      = rd_data_reg;
+  assign rd_data      = rd_word;
 
 endmodule

@@ -55,6 +55,8 @@ module meas_ctrl (
   reg         sw_trig_req_next;
   reg         result_valid_reg;
   reg         result_valid_next;
+  reg         result_publish_reg;
+  reg         result_publish_next;
 
   // Datapath pulses, registered so that every unit sees them on the same clock.
   reg         soft_reset_reg;
@@ -158,36 +160,42 @@ module meas_ctrl (
   end
 
   // Cleared by an accepted ARM command (not by the automatic re-arm), ABORT and soft reset;
-  // set only by the window of the running measurement.
+  // set only by the window of the running measurement. The results are published two clocks
+  // after win_done (by peak; in loran_delay4, after the interpolator's ready): result_publish
+  // waits out the first, so that result_valid rises on the publish clock and no status word
+  // pairs it with the previous result's flags.
   always @* begin
-    result_valid_next = result_valid_reg;
+    result_publish_next = win_done & is_acquire & ~do_soft_reset & ~do_abort;
+    result_valid_next   = result_valid_reg;
     if (do_soft_reset || do_abort || do_arm) result_valid_next = 1'b0;
-    else if (win_done && is_acquire) result_valid_next = 1'b1;
+    else if (result_publish_reg) result_valid_next = 1'b1;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= STATE_IDLE;
-      n_arm_reg        <= 16'd0;
-      win_seen_reg     <= 1'b0;
-      rec_seen_reg     <= 1'b0;
-      sw_trig_req_reg  <= 1'b0;
-      result_valid_reg <= 1'b0;
-      soft_reset_reg   <= 1'b0;
-      arm_reg          <= 1'b0;
-      abort_reg        <= 1'b0;
-      meas_done_reg    <= 1'b0;
+      state_reg          <= STATE_IDLE;
+      n_arm_reg          <= 16'd0;
+      win_seen_reg       <= 1'b0;
+      rec_seen_reg       <= 1'b0;
+      sw_trig_req_reg    <= 1'b0;
+      result_valid_reg   <= 1'b0;
+      result_publish_reg <= 1'b0;
+      soft_reset_reg     <= 1'b0;
+      arm_reg            <= 1'b0;
+      abort_reg          <= 1'b0;
+      meas_done_reg      <= 1'b0;
     end else begin
-      state_reg        <= state_next;
-      n_arm_reg        <= n_arm_next;
-      win_seen_reg     <= win_seen_next;
-      rec_seen_reg     <= rec_seen_next;
-      sw_trig_req_reg  <= sw_trig_req_next;
-      result_valid_reg <= result_valid_next;
-      soft_reset_reg   <= do_soft_reset;
-      arm_reg          <= arm_next;
-      abort_reg        <= abort_next;
-      meas_done_reg    <= meas_done_next;
+      state_reg          <= state_next;
+      n_arm_reg          <= n_arm_next;
+      win_seen_reg       <= win_seen_next;
+      rec_seen_reg       <= rec_seen_next;
+      sw_trig_req_reg    <= sw_trig_req_next;
+      result_valid_reg   <= result_valid_next;
+      result_publish_reg <= result_publish_next;
+      soft_reset_reg     <= do_soft_reset;
+      arm_reg            <= arm_next;
+      abort_reg          <= abort_next;
+      meas_done_reg      <= meas_done_next;
     end
   end
 

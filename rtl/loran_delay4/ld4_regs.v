@@ -349,10 +349,10 @@ module ld4_regs #(
       (hit_pretrig & (merged >= BUF_DEPTH)) | (hit_buf_index & (merged >= BUF_DEPTH)) |
       (hit_corr_index & (merged >= CORR_INDEX_COUNT));
 
-  // "Armed" starts on the clock after an ARM write completes and ends on the clock after an
-  // ABORT write completes, before meas_ctrl reports either; the record and the result are
-  // gone from the clock after an ABORT or SOFT_RESET write completes.
-  wire armed_rule = (armed | arm_pending_reg) & ~abort_shown;
+  // "Armed" is STATUS.ARMED: it starts on the clock after an ARM write completes and ends on
+  // the clock after an ABORT write that meets a running measurement, or a SOFT_RESET write,
+  // completes, before meas_ctrl reports either; the record and the result are gone from then.
+  wire armed_rule = (armed | arm_pending_reg) & ~clear_shown;
   wire buf_read_ok = ~armed_rule & rec_valid & ~clear_shown;
   wire corr_read_ok = ~armed_rule & result_valid & ~clear_shown;
 
