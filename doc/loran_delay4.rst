@@ -664,13 +664,13 @@ change only on the clock of ``done`` (or of a soft reset) and hold until the nex
 ``meas_ctrl`` is ``spec.rst`` section 9 unchanged. The top feeds its ``win_done`` input with
 ``ld4_interp``'s ``ready``, not with ``corr``'s ``win_done``, so that a measurement ends, and
 RESULT_VALID rises, only when the interpolation of the three pairs has finished (the
-results publish 2 clocks after ``ready``, RESULT_VALID shows 1 clock after it, as in
-``loran_delay`` 1 clock before ``peak`` publishes). ACQUIRE lasts until ``ready`` and
-``capbuf``'s ``rec_done`` have both come; an ABORT up to then drops the interpolation with
-the window (6.6), and the register rules that depend on "armed" cover the interpolation
-too. ``corr``'s ``win_done`` goes to the checkers only. The ``abort`` and
-``soft_reset`` pulses go to ``trig``, ``capbuf``, ``corr``, the three ``peak`` and
-``ld4_interp``; ``soft_reset`` also to ``adc_if``.
+results publish 2 clocks after ``ready``, and RESULT_VALID rises on that clock, the clock of
+``done``, together with them, as it rises with ``peak``'s results in ``loran_delay``).
+ACQUIRE lasts until ``ready`` and ``capbuf``'s ``rec_done`` have both come; an ABORT up to
+then drops the interpolation with the window (6.6), and the register rules that depend on
+"armed" cover the interpolation too. ``corr``'s ``win_done`` goes to the checkers only. The
+``abort`` and ``soft_reset`` pulses go to ``trig``, ``capbuf``, ``corr``, the three ``peak``
+and ``ld4_interp``; ``soft_reset`` also to ``adc_if``.
 
 8. Registers (``ld4_regs``)
 ===========================
@@ -734,11 +734,14 @@ bit    field            access  meaning
 2      ARMED            RO      STATE is not IDLE
 3      TRIGGERED        RO      the trigger fired since the last accepted ARM
 5:4    FIRST_CH[1:0]    RO      channels 0 and 1 of the first-channel mask
-6      RESULT_VALID     RO      a result set is held (set by ``ld4_interp``
-                                ``ready`` in ACQUIRE, section 7; cleared by the
-                                ARM command, ABORT and soft reset; kept by auto
-                                re-arm)
-7      OUT_OF_RANGE     RO      RESULT_VALID and any pair's peak at +-146
+6      RESULT_VALID     RO      a result set is held (set 2 clocks after an
+                                ``ld4_interp`` ``ready`` in ACQUIRE, on the
+                                publish clock, with the results, section 7;
+                                cleared by the ARM command, ABORT and soft reset;
+                                kept by auto re-arm)
+7      OUT_OF_RANGE     RO      RESULT_VALID and any pair's peak at +-146 in the
+                                held set (the flags and RESULT_VALID change
+                                together, on the publish clock)
 8      RECORD_READY     RO      a complete record exists and nothing is armed
 9      PRIMED           RO      the correlator history is primed
 15:12  FIRST_CH         RO      the whole 4-bit first-channel mask (bits 12, 13 are
@@ -754,7 +757,9 @@ STATUS follows ``registers.rst`` section 3 on the clock after an ARM or SOFT_RES
 and an ABORT write likewise: from the clock after an ABORT that meets a running
 measurement completes, STATUS reads STATE = IDLE, ARMED, RESULT_VALID, OUT_OF_RANGE and
 RECORD_READY 0 (TRIGGERED, FIRST_CH and PRIMED are kept), one clock before ``meas_ctrl``
-reports it, so that no poll after any command sees the measurement before it.
+reports it, so that no poll after any command sees the measurement before it. A write to
+STATUS is never refused; only the W1C bits react, and an event on the clock of the clearing
+write wins.
 
 **IRQ_ENABLE, IRQ_STATUS (0x00C, 0x010).** Bit 0 TRIG (trigger fires), 1 RESULT
 (``ld4_interp`` ``done``, unless a soft reset meets it, 8.5), 2 RECORD (record complete),
@@ -766,7 +771,8 @@ channels.
 
 **LIVE (0x03C), LIVE_HI (0x050).** LIVE: bits 7:0 x0, 15:8 x1 of the latest tagged sample,
 23:16 and 31:24 the integer parts of baselines 0 and 1. LIVE_HI: the same for x2, x3 and
-baselines 2 and 3.
+baselines 2 and 3. In both, the samples show a tagged sample from the clock after its
+strobe, the baselines from the strobe's clock (``spec.rst`` section 5.2).
 
 **BUF_DATA (0x044).** Bits 7:0 x0, 15:8 x1, 23:16 x2, 31:24 x3 of the instant at record
 index BUF_INDEX (index PRETRIG is the trigger sample); BUF_INDEX then advances, 2047
@@ -821,9 +827,9 @@ CORR_DATA read while armed or with no valid result         PSLVERR, PRDATA 0, in
 =========================================================  =====================================
 
 "Armed" counts from the clock after an ARM write completes and ends on the clock after an
-ABORT write completes (when the ABORT meets a running measurement); BUF_DATA and CORR_DATA
-reads are refused from the clock after an ABORT or SOFT_RESET write completes. Refused
-accesses have no wait state.
+ABORT write that meets a running measurement, or a SOFT_RESET write, completes; BUF_DATA
+and CORR_DATA reads are refused from the clock after either of those writes completes.
+Refused accesses have no wait state.
 
 8.5 Result overrun
 ------------------
@@ -833,7 +839,9 @@ RESULT_LAG or of any Pp_LAG completes, or a soft reset. A publish while the prev
 unread sets STATUS.RESULT_OVERRUN. A read that completes on the publish clock returned the
 old set, counts as its read, and leaves the new one unread (``registers.rst`` section 4).
 A soft reset on the publish clock wins: the new set is cleared at once, is not unread,
-sets no overrun and raises no RESULT interrupt.
+sets no overrun and raises no RESULT interrupt. The soft reset clears the unread state with
+its pulse at ``ld4_interp`` (``spec.rst`` section 9); a set published before that pulse is
+judged against the previous one.
 
 8.6 Typical use
 ---------------

@@ -77,8 +77,12 @@ bit    field            access  meaning
 2      ARMED            RO      STATE is not IDLE
 3      TRIGGERED        RO      the trigger fired since the last accepted ARM command
 5:4    FIRST_CH         RO      first-channel mask of the last trigger
-6      RESULT_VALID     RO      a result is held (set at window done; cleared by the
-                                ARM command, ABORT and soft reset; kept by auto re-arm)
+6      RESULT_VALID     RO      a result is held (set when ``peak`` publishes it, 2
+                                clocks after the window ends, so that with
+                                RESULT_VALID 1 OUT_OF_RANGE and the result
+                                registers always belong to the same result; cleared
+                                by the ARM command, ABORT and soft reset; kept by
+                                auto re-arm)
 7      OUT_OF_RANGE     RO      the held result's peak is at +-146
 8      RECORD_READY     RO      a complete record exists and nothing is armed
 9      PRIMED           RO      the correlator history is primed
@@ -88,7 +92,8 @@ bit    field            access  meaning
                                 been read
 =====  ===============  ======  =====================================================
 
-A write to STATUS is never refused; only the W1C bits react.
+A write to STATUS is never refused; only the W1C bits react, and an event on the clock of
+the clearing write wins.
 
 IRQ_ENABLE (0x00C), IRQ_STATUS (0x010)
 --------------------------------------
@@ -130,6 +135,9 @@ bits   meaning
 31:24  integer part of the channel 1 baseline
 =====  =========================================================
 
+x0 and x1 show a tagged sample from the clock after its strobe, the baselines from the
+strobe's clock (``spec.rst`` section 5.2).
+
 BUF_DATA (0x044), CORR_DATA (0x04C)
 -----------------------------------
 
@@ -162,9 +170,10 @@ CORR_DATA read while armed or with no valid result       PSLVERR, PRDATA 0, inde
 locked-register write that follows an ARM write back to back is refused. It ends on the
 clock after an ABORT write that meets a running measurement completes: a locked-register
 write back to back with such an ABORT is accepted, and BUF_DATA and CORR_DATA reads are
-refused from that clock (an aborted measurement leaves no record and no result). Likewise
-BUF_DATA and CORR_DATA reads are refused from the clock after a SOFT_RESET write completes
-(there is no record and no result from then on).
+refused from that clock (an aborted measurement leaves no record and no result). From the
+clock after a SOFT_RESET write completes nothing is armed (a locked-register write back to
+back with it is accepted) and BUF_DATA and CORR_DATA reads are refused (there is no record
+and no result from then on).
 
 STATUS follows the same clock. From the clock after an accepted ARM write completes, STATUS
 reads STATE = ARMED, ARMED = 1 and TRIGGERED, RESULT_VALID, OUT_OF_RANGE and RECORD_READY 0
@@ -188,7 +197,9 @@ A result is *unread* from the clock ``peak`` updates it until RESULT_LAG is read
 reset. A read returns the values held at the clock of its setup phase: a RESULT_LAG read
 that completes on the clock ``peak`` updates returns the old result, which counts as read,
 and the new one stays unread. A new
-result while the previous one is unread sets STATUS.RESULT_OVERRUN. This matters with
+result while the previous one is unread sets STATUS.RESULT_OVERRUN. The soft reset clears
+the unread state with its pulse at ``peak`` (``spec.rst`` section 9); a result published
+before that pulse, or on its clock, is judged against the previous one. This matters with
 AUTO_REARM, where the next measurement starts as soon as one ends.
 
 5. Typical use

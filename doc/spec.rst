@@ -321,10 +321,10 @@ the pointer, which wraps at 2048. Let a0 be the first sample written after ARM.
 
 On the trigger sample T (written at address ``wT``) the record start is fixed at
 ``start = (wT - PRETRIG) mod 2048``, and exactly 2048 - PRETRIG pairs are written from T on,
-T included; then the pointer stops and the record is complete (``rec_done`` pulse on the
-clock after the last pair is written, ``rec_valid`` high). The trigger is enabled only once PRETRIG samples were written since ARM,
-so every pair of the record belongs to this measurement, and the post-trigger writes never
-reach ``start``: no overrun.
+T included; then the pointer stops and the record is complete (``rec_done`` pulse set at
+phase SAMPLE_PHASE + 3, the edge that writes the last pair; ``rec_valid`` high). The trigger
+is enabled only once PRETRIG samples were written since ARM, so every pair of the record
+belongs to this measurement, and the post-trigger writes never reach ``start``: no overrun.
 
 Record index i (0..2047) reads address ``(start + i) mod 2048``, so index PRETRIG is always
 sample T and the host never sees the wrap: index i holds sample T - PRETRIG + i.
@@ -380,8 +380,9 @@ A positive k means channel 1 hears the sound k samples after channel 0. Index
 ``corr`` writes every tagged sample {x1, x0} into a one-port 512x16 SRAM at a wrapping
 pointer, whether or not a measurement runs. Sweep j (j = 0..W-1) runs in the period of
 sample n = T + j and covers m = n - 146: it needs x0[n-146] and x1[n-292 .. n]. The history
-is **primed** once 292 samples have been written since the hard or soft reset; ``primed``
-stays high until the next reset, and the trigger is not enabled before it, so sample T always
+is **primed** once 292 samples have been written since the hard or soft reset: ``primed``
+and STATUS.PRIMED rise on the clock after the strobe of the 292nd tagged sample and stay
+high until the next reset, and the trigger is not enabled before it, so sample T always
 has its 292 predecessors in the history. A sample on the clock of a soft reset is written but
 not counted; ``s_trig`` while ``primed`` is low is ignored.
 
@@ -413,6 +414,10 @@ stops the window; accesses already on a port complete, none follow, and no ``win
 comes. The next window's sweep 0 overwrites all 293 accumulators, so nothing of the stopped
 window survives. A WINDOW outside 1..1024 cannot reach ``corr`` (the register refuses it);
 should one arrive, it runs ((W-1) mod 1024) + 1 sweeps, so overflow stays impossible.
+
+Readback (only while not ``busy``): ``rd_req`` and ``rd_index`` are registered before they
+reach the banks, so no path runs from the APB ports to a macro pin; the bank reads on the
+next clock, and ``rd_valid`` and ``rd_data`` follow ``rd_req`` by exactly 2 clocks.
 
 The pipeline of lag kk, clock 0 being the strobe: 1 history write; 2 read of x0[n-146];
 3 + kk read of x1; 4 + kk history data out and bank read of kk; 5 + kk x1 and bank word
@@ -456,9 +461,10 @@ m_pk_last          out  1      with kk = 292
 acc_wr_valid       out  1      an accumulator write-back on this clock (for checkers and
                                measurement)
 acc_wr_index       out  9      its kk
-rd_req             in   1      readback request; only when not ``busy``
-rd_index           in   9      kk
-rd_valid           out  1      exactly 2 clocks after ``rd_req``
+rd_req             in   1      readback request; only when not ``busy``; registered
+                               before the banks
+rd_index           in   9      kk, sampled with ``rd_req``
+rd_valid           out  1      exactly 2 clocks after ``rd_req``; data valid with it
 rd_data            out  26     R[kk - 146], signed
 =================  ===  =====  ===========================================================
 
@@ -475,10 +481,11 @@ interpolation by the host.
 The result outputs change only on the clock of ``done`` (3 clocks after ``s_pk_last``; the
 bound is 4), and hold until the next final sweep's ``done``. Soft reset clears them to 0 and
 wins over a ``done`` on the same clock; a sweep whose first lag came before a soft reset
-gives no ``done``. ``done`` comes 2 clocks after ``win_done``, so it may fall after
-``meas_ctrl`` has left ACQUIRE. An ABORT pulse drops a sweep still in the pipeline (the correlator's last
-lag leaves up to 3 clocks before ``done``) and keeps the published results, so a stopped
-window never reaches the registers.
+gives no ``done``. ``done`` comes 2 clocks after ``win_done``, on the clock on which
+``result_valid`` rises (section 9), so it may fall after ``meas_ctrl`` has left ACQUIRE. An
+ABORT pulse drops a sweep still in the pipeline (the correlator's last lag leaves up to 3
+clocks before ``done``) and keeps the published results, so a stopped window never reaches
+the registers.
 
 =================  ===  =====  ===========================================================
 port               dir  width  meaning
@@ -532,20 +539,25 @@ a0. ``trig_enable = (state == WAIT_TRIG)``. All outputs are registered: an input
 an edge shows in the state, pulses and flags in the cycle after it. SOFT_RESET takes priority
 over ABORT, and ABORT over the state table. ARM while armed is ignored; ABORT in IDLE is
 ignored. A software-trigger command in any armed state, ACQUIRE included, sets
-``sw_trig_req``; it serves the next enabled sample, which under AUTO_REARM may be in the next
+``sw_trig_req`` on the clock an ABORT's pulse would come (2 clocks after the write
+completes), so a SW_TRIG completing at phase SAMPLE_PHASE - 1 or earlier can fire that
+period's sample; it serves the next enabled sample, which under AUTO_REARM may be in the next
 measurement. It clears when the trigger fires (unless a new request comes on that clock), on
 ABORT, soft reset and any return to IDLE; in IDLE the command is ignored.
 
-"Armed" (STATUS.ARMED, and the register rules) is every state but IDLE. An ARM write whose
-APB access completes at a phase up to SAMPLE_PHASE - 8 makes that period's sample a0; one
-that completes at SAMPLE_PHASE + 8 or later makes the next period's sample a0. Between the
-two it is one or the other. (The command reaches ``capbuf`` 2 clocks after the APB write
-completes and capture starts the clock after, so the design meets the first bound with 8
-clocks to spare.)
+"Armed" (STATUS.ARMED, and the register rules) is every state but IDLE; ``apb_regs`` shows
+its start and its end from the clock after the ARM, ABORT or SOFT_RESET write completes
+(``registers.rst`` section 3). An ARM write whose APB access completes at a phase up to
+SAMPLE_PHASE - 8 makes that period's sample a0; one that completes at SAMPLE_PHASE + 8 or
+later makes the next period's sample a0. Between the two it is one or the other. (The
+command reaches ``capbuf`` 2 clocks after the APB write completes and capture starts the
+clock after, so the design meets the first bound with 8 clocks to spare.)
 
-``result_valid`` is set by ``win_done`` in ACQUIRE and cleared by the ARM command, ABORT
-and soft reset; an automatic re-arm keeps it, so the host can read a result while the next
-measurement runs. (Result overrun is flagged by ``apb_regs``, section 10.)
+``result_valid`` is set 2 clocks after a ``win_done`` in ACQUIRE, on the clock ``peak``
+publishes (its ``done`` and the new results), and cleared by the ARM command, ABORT and soft
+reset; one of those taken on the clock of ``win_done`` or the clock between leaves it clear.
+An automatic re-arm keeps it, so the host can read a result while the next measurement
+runs. (Result overrun is flagged by ``apb_regs``, section 10.)
 
 A SOFT_RESET command reaches ``adc_if``, ``trig``, ``capbuf``, ``corr`` and ``peak`` as a
 one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes. The ABORT
@@ -588,9 +600,11 @@ meas_done          out  1      pulse: a measurement ended (both parts done)
 
 The register map, fields, access types, reset values, error rules, wait states and
 interrupts are in ``registers.rst``. ``apb_regs`` derives RECORD_READY as
-``rec_valid & !armed`` and OUT_OF_RANGE as ``result_valid & pk_oor``, counts SAMPLE_COUNT on
-the tagged stream, latches TRIG_TIME and FIRST_CH on the trigger sample, and keeps the
-sticky bits and interrupt status. A readback fetch raises ``buf_rd_req`` or ``corr_rd_req``
+``rec_valid & !armed`` and OUT_OF_RANGE as ``result_valid & pk_oor`` (``result_valid`` rises
+on the clock of ``pk_done``, when ``pk_oor`` and the results change, so a STATUS word never
+pairs it with an earlier result's flag), counts SAMPLE_COUNT on the tagged stream, latches
+TRIG_TIME and FIRST_CH on the trigger sample, and keeps the sticky bits and interrupt
+status. A readback fetch raises ``buf_rd_req`` or ``corr_rd_req``
 for one clock and completes the APB access when the matching ``*_rd_valid`` arrives (1 to 3
 clocks later), within the wait-state bound.
 
@@ -699,7 +713,10 @@ together, A_DLY low, BIST enabled).
 
 One clock domain, 20 ns. The only asynchronous inputs are the two sdata pins, each through
 ``sync_2ff``. ``rst_n`` is synchronized outside the block. The constraints (``flow/``) give
-the clock, and input and output delays on every port with their reasons.
+the clock and, on every port, a latest (``-max``) and an earliest (``-min``) delay, each with
+its reason: inputs, on chip or asynchronous, may change at the clock edge (earliest 0), the
+on-chip receivers of the APB, ``irq`` and ``trig_out`` outputs hold 0.2 ns after it, and the
+converter pins need no hold beyond the edge.
 
 14. Layout notes
 ================

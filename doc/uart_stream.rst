@@ -395,8 +395,8 @@ Value checks apply to the 32-bit value after the PSTRB merge. A decision taken i
 phase stands for the whole transfer: the packet engine pushes its first byte no earlier
 than the second clock of BUSY, so a DATA write accepted just before BUSY rises still lands
 in the TX FIFO before the packet. An accepted LINE_CFG or BAUD_DIV write restarts the tick
-accumulator (BAUD_DIV only) and the receiver (both): a character being received is lost
-without a flag.
+accumulator (BAUD_DIV only) and the receiver (both): a character being received, or
+completing on the write's clock, is lost without a flag.
 
 4. Units
 ========
@@ -515,7 +515,9 @@ With LOOPBACK = 1 the receiver takes the transmitter's internal line instead of
 ``s_uart_rxd``, CTS is the internal RTS flop (the value ``m_uart_rts_n`` would have; CTS
 asserted when it is 0, with no synchronizer delay), ``m_uart_txd`` is held high and
 ``m_uart_rts_n`` is held high. Characters keep their timing; the loop adds no synchronizer
-delay (the receiver samples the transmitter's line flop directly).
+delay (the receiver samples the transmitter's line flop directly). Change LOOPBACK only with
+both lines idle and no packet running (TX_IDLE and RX_IDLE 1, BUSY 0); a character on either
+line while it changes may be lost or garbled.
 
 6. Packets
 ==========
@@ -538,9 +540,10 @@ higher one) does nothing and sets START_IGNORED, except a level-mode event, whic
 waits. An event always asks for a dump; EV_EN = 0 masks both modes.
 
 BUSY is 1 from the clock after the request is taken until the clock after the last byte of
-the packet is pushed into the TX FIFO and no master transfer is outstanding; PKT_DONE is
-set and PKT_STATUS loads on the clock BUSY reads 0 again. The packet's bytes then leave the
-TX FIFO at line speed; TX_IDLE tells when the line is done.
+the packet is pushed into the TX FIFO and no master transfer is outstanding;
+IRQ_STATUS.PKT_DONE and PKT_STATUS show the ended request from the first clock BUSY reads 0.
+The packet's bytes then leave the TX FIFO at line speed; TX_IDLE tells when the line is
+done.
 
 Per request:
 
@@ -662,10 +665,11 @@ nothing and takes none. Hard reset sets NEXT_SEQ to 0; soft reset keeps it.
 
 CTRL.ABORT and the host abort act only while BUSY is 1; on an idle engine they do nothing.
 
-- While the request fetches (from the clock BUSY rises until the fetch before its first
-  byte, the result words and pair 0, has ended), or on the first clock of BUSY of a PONG or
-  bad-opcode ERROR (which have no fetch): no further transfer is issued; the outstanding one
-  runs to its end; nothing is sent; PKT_DONE with LAST_TYPE 0, LAST_CODE 0x03.
+- While the request fetches (from the clock BUSY rises to the clock after the one on which
+  the last transfer of the fetch before its first byte, the result words and pair 0,
+  completes), or on the first clock of BUSY of a PONG or bad-opcode ERROR (which have no
+  fetch): no further transfer is issued; the outstanding one runs to its end; nothing is
+  sent; PKT_DONE with LAST_TYPE 0, LAST_CODE 0x03.
 - In a DUMP whose fetch has ended (its first bytes may still wait for room in the TX FIFO):
   the abort is held until the packer reaches a pair boundary of the payload (a MARK_DATA
   position or an x0 position); there the DUMP is cut as in 6.3 with CODE 0x03. An abort
@@ -707,10 +711,11 @@ one running on after a soft reset.
 
 CTRL.SOFT_RESET acts on the clock its write completes, so from the next clock: TX and RX
 FIFOs and the pair FIFO are empty; the transmitter is idle with its line high (a character
-in flight is cut); the receiver hunts; the parser waits for SOF; the tick accumulator
-restarts; the packet engine drops its packet (no PKT_DONE, PKT_STATUS unchanged). A master
-transfer in progress runs to its completion or timeout, and BUSY stays 1 until then; its data
-is dropped. Registers, sticky bits, IRQ_STATUS, CMD_COUNT and NEXT_SEQ keep their values.
+in flight is cut); the receiver hunts; the parser waits for SOF (an entry reaching it on
+the write's clock is dropped, uncounted); the tick accumulator restarts; the packet engine
+drops its packet (no PKT_DONE, PKT_STATUS unchanged). A master transfer in progress runs to
+its completion or timeout, and BUSY stays 1 until then; its data is dropped. Registers,
+sticky bits, IRQ_STATUS, CMD_COUNT and NEXT_SEQ keep their values.
 
 CTRL.RX_FLUSH empties the RX FIFO from the next clock. The flush wins over a push on the
 same clock: that entry is lost, without OVERRUN.
@@ -753,9 +758,10 @@ then waits for SOF:
 -------------
 
 After SOF, OPCODE or ARG, the parser counts the ticks on which the receiver is not inside a
-character (STATUS.RX_IDLE). The count restarts at 0 when a byte is taken and whenever the
-receiver is inside a character. With GAP > 0, the tick on which the count reaches GAP x 16
-drops the frame. A byte taken on that clock wins. GAP should allow the idle part of a stop
+character (STATUS.RX_IDLE). The count restarts at 0 on the clock a byte is taken (T + 1,
+5.2), whose tick does not count, and whenever the receiver is inside a character. With
+GAP > 0, the tick on which the count reaches GAP x 16 drops the frame. A byte taken on that
+clock wins. GAP should allow the idle part of a stop
 bit and a second stop bit (3 or more); USB serial adapters can pause for about 1 ms between
 bytes, hence the reset value 0 (no limit).
 
