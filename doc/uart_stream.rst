@@ -394,7 +394,10 @@ DATA read with the RX FIFO empty                            PSLVERR, PRDATA 0, n
 Value checks apply to the 32-bit value after the PSTRB merge. A decision taken in the setup
 phase stands for the whole transfer: the packet engine pushes its first byte no earlier
 than the second clock of BUSY, so a DATA write accepted just before BUSY rises still lands
-in the TX FIFO before the packet. An accepted LINE_CFG or BAUD_DIV write restarts the tick
+in the TX FIFO before the packet. A request copies SRC_BASE .. SRC_CFG as they are on the
+clock it is taken (section 6.1) and uses that copy for all its transfers: a write to them set
+up on that clock sees BUSY 0, is accepted, and acts from the next request.
+An accepted LINE_CFG or BAUD_DIV write restarts the tick
 accumulator (BAUD_DIV only) and the receiver (both): a character being received, or
 completing on the write's clock, is lost without a flag.
 

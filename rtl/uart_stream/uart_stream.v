@@ -127,13 +127,13 @@ module uart_stream #(
   wire                         cfg_stop2;
   wire [`US_BAUD_DIV_BITS-1:0] cfg_div;
   wire [                  7:0] cfg_rts_thr;
-  wire [                 31:0] cfg_src_base;
-  wire [                 11:0] cfg_off_index;
-  wire [                 11:0] cfg_off_data;
-  wire [                 11:0] cfg_off_lag;
-  wire [                 11:0] cfg_off_peak;
-  wire [                 11:0] cfg_off_time;
-  wire [                 11:0] cfg_off_stat;
+  wire [                 31:2] cfg_src_base;
+  wire [                 11:2] cfg_off_index;
+  wire [                 11:2] cfg_off_data;
+  wire [                 11:2] cfg_off_lag;
+  wire [                 11:2] cfg_off_peak;
+  wire [                 11:2] cfg_off_time;
+  wire [                 11:2] cfg_off_stat;
   wire [                 15:0] cfg_timeout;
   wire [                  2:0] cfg_pprot;
   wire [                 15:0] cfg_gap;
@@ -380,6 +380,8 @@ module uart_stream #(
   wire                    req_write;
   wire [            31:0] req_addr;
   wire [            31:0] req_wdata;
+  wire [            15:0] req_timeout;
+  wire [             2:0] req_pprot;
   wire                    req_ready;
   wire                    done;
   wire [            31:0] done_rdata;
@@ -444,10 +446,14 @@ module uart_stream #(
       .cfg_off_peak (cfg_off_peak),
       .cfg_off_time (cfg_off_time),
       .cfg_off_stat (cfg_off_stat),
+      .cfg_timeout  (cfg_timeout),
+      .cfg_pprot    (cfg_pprot),
       .req_valid    (req_valid),
       .req_write    (req_write),
       .req_addr     (req_addr),
       .req_wdata    (req_wdata),
+      .req_timeout  (req_timeout),
+      .req_pprot    (req_pprot),
       .req_ready    (req_ready),
       .done         (done),
       .done_error   (src_error),
@@ -483,11 +489,12 @@ module uart_stream #(
       .level    (pair_level)
   );
 
+  // The master latches the request's copy of SRC_CFG at each transfer's accept.
   us_apb_master u_master (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_timeout  (cfg_timeout),
-      .cfg_pprot    (cfg_pprot),
+      .cfg_timeout  (req_timeout),
+      .cfg_pprot    (req_pprot),
       .req_valid    (req_valid),
       .req_write    (req_write),
       .req_addr     (req_addr),

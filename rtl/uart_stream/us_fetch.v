@@ -1,6 +1,7 @@
 // uart_stream fetch sequencer: reads the four result words, writes the source index to 0 and
 // reads the record pairs into the pair FIFO through the APB master, issuing the next
 // transfer at each completion while the FIFO has room; stops at the first error or on abort.
+// Every transfer of a request uses the source settings copied on the clock it was taken.
 `include "uart_stream_defs.vh"
 
 module us_fetch #(
@@ -14,18 +15,23 @@ module us_fetch #(
     input  wire                            start,
     input  wire                            start_dump,
     input  wire                            stop,
-    input  wire [                    31:0] cfg_base,
-    input  wire [                    11:0] cfg_off_index,
-    input  wire [                    11:0] cfg_off_data,
-    input  wire [                    11:0] cfg_off_lag,
-    input  wire [                    11:0] cfg_off_peak,
-    input  wire [                    11:0] cfg_off_time,
-    input  wire [                    11:0] cfg_off_stat,
+    // source registers, word addresses (their bits 1:0 are 0)
+    input  wire [                    31:2] cfg_base,
+    input  wire [                    11:2] cfg_off_index,
+    input  wire [                    11:2] cfg_off_data,
+    input  wire [                    11:2] cfg_off_lag,
+    input  wire [                    11:2] cfg_off_peak,
+    input  wire [                    11:2] cfg_off_time,
+    input  wire [                    11:2] cfg_off_stat,
+    input  wire [                    15:0] cfg_timeout,
+    input  wire [                     2:0] cfg_pprot,
     // APB master request and completion
     output wire                            req_valid,
     output wire                            req_write,
     output wire [                    31:0] req_addr,
     output wire [                    31:0] req_wdata,
+    output wire [                    15:0] req_timeout,
+    output wire [                     2:0] req_pprot,
     input  wire                            req_ready,
     input  wire                            done,
     input  wire                            done_error,
@@ -58,6 +64,11 @@ module us_fetch #(
   localparam integer LAST_PAIR_I = REC_PAIRS - 1;
   localparam [COUNT_W-1:0] LAST_PAIR = LAST_PAIR_I[COUNT_W-1:0];
   localparam [LEVEL_W:0] SPACE = PAIR_DEPTH[LEVEL_W:0];
+  localparam [31:0] BASE_RESET = `US_SRC_BASE_RESET;
+  localparam [31:0] BUF_OFF_RESET = `US_SRC_BUF_OFF_RESET;
+  localparam [31:0] RES_OFF0_RESET = `US_SRC_RES_OFF0_RESET;
+  localparam [31:0] RES_OFF1_RESET = `US_SRC_RES_OFF1_RESET;
+  localparam [31:0] SRC_CFG_RESET = `US_SRC_CFG_RESET;
 
   reg want_reg;
   reg dump_reg;
@@ -74,6 +85,18 @@ module us_fetch #(
   reg [31:0] peak_reg;
   reg [31:0] time_reg;
   reg [31:0] stat_reg;
+  // Request copy of the source registers. The register file refuses their writes only while
+  // BUSY reads 1, so a write set up on the clock a request is taken lands one clock after it;
+  // the copy keeps that write out of the request.
+  reg [29:0] copy_base_reg;
+  reg [9:0] copy_off_index_reg;
+  reg [9:0] copy_off_data_reg;
+  reg [9:0] copy_off_lag_reg;
+  reg [9:0] copy_off_peak_reg;
+  reg [9:0] copy_off_time_reg;
+  reg [9:0] copy_off_stat_reg;
+  reg [15:0] copy_timeout_reg;
+  reg [2:0] copy_pprot_reg;
 
   wire ours_done = done & out_reg;
   wire ours_bad = ours_done & (done_error | done_timeout);
@@ -89,16 +112,42 @@ module us_fetch #(
   wire first_pair = (op_reg == OP_DATA) & (pairs_reg == {COUNT_W{1'b0}});
   wire header_op = (out_op_reg != OP_DATA) | out_first_reg;
 
-  reg [11:0] offset;
+  reg [9:0] offset;
   always @* begin
     case (op_reg)
-      OP_LAG:   offset = cfg_off_lag;
-      OP_PEAK:  offset = cfg_off_peak;
-      OP_TIME:  offset = cfg_off_time;
-      OP_STAT:  offset = cfg_off_stat;
-      OP_INDEX: offset = cfg_off_index;
-      default:  offset = cfg_off_data;
+      OP_LAG:   offset = copy_off_lag_reg;
+      OP_PEAK:  offset = copy_off_peak_reg;
+      OP_TIME:  offset = copy_off_time_reg;
+      OP_STAT:  offset = copy_off_stat_reg;
+      OP_INDEX: offset = copy_off_index_reg;
+      default:  offset = copy_off_data_reg;
     endcase
+  end
+  wire [29:0] word_addr = copy_base_reg + {20'd0, offset};
+
+  // Loaded with the start of every fetching request, before its first transfer is issued.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_base_reg      <= BASE_RESET[31:2];
+      copy_off_index_reg <= BUF_OFF_RESET[11:2];
+      copy_off_data_reg  <= BUF_OFF_RESET[27:18];
+      copy_off_lag_reg   <= RES_OFF0_RESET[11:2];
+      copy_off_peak_reg  <= RES_OFF0_RESET[27:18];
+      copy_off_time_reg  <= RES_OFF1_RESET[11:2];
+      copy_off_stat_reg  <= RES_OFF1_RESET[27:18];
+      copy_timeout_reg   <= SRC_CFG_RESET[15:0];
+      copy_pprot_reg     <= SRC_CFG_RESET[18:16];
+    end else if (start) begin
+      copy_base_reg      <= cfg_base;
+      copy_off_index_reg <= cfg_off_index;
+      copy_off_data_reg  <= cfg_off_data;
+      copy_off_lag_reg   <= cfg_off_lag;
+      copy_off_peak_reg  <= cfg_off_peak;
+      copy_off_time_reg  <= cfg_off_time;
+      copy_off_stat_reg  <= cfg_off_stat;
+      copy_timeout_reg   <= cfg_timeout;
+      copy_pprot_reg     <= cfg_pprot;
+    end
   end
 
   always @(posedge clk) begin
@@ -179,8 +228,10 @@ module us_fetch #(
 
   assign req_valid   = issue;
   assign req_write   = (op_reg == OP_INDEX);
-  assign req_addr    = cfg_base + {20'd0, offset};
+  assign req_addr    = {word_addr, 2'b00};
   assign req_wdata   = 32'd0;
+  assign req_timeout = copy_timeout_reg;
+  assign req_pprot   = copy_pprot_reg;
   assign pair_push   = ours_good & (out_op_reg == OP_DATA);
   assign pair_data   = done_rdata[15:0];
   assign hdr_lag     = lag_reg;

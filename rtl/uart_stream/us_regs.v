@@ -72,13 +72,13 @@ module us_regs #(
     output wire                          cfg_stop2,
     output wire [ `US_BAUD_DIV_BITS-1:0] cfg_div,
     output wire [                   7:0] cfg_rts_thr,
-    output wire [                  31:0] cfg_src_base,
-    output wire [                  11:0] cfg_off_index,
-    output wire [                  11:0] cfg_off_data,
-    output wire [                  11:0] cfg_off_lag,
-    output wire [                  11:0] cfg_off_peak,
-    output wire [                  11:0] cfg_off_time,
-    output wire [                  11:0] cfg_off_stat,
+    output wire [                  31:2] cfg_src_base,
+    output wire [                  11:2] cfg_off_index,
+    output wire [                  11:2] cfg_off_data,
+    output wire [                  11:2] cfg_off_lag,
+    output wire [                  11:2] cfg_off_peak,
+    output wire [                  11:2] cfg_off_time,
+    output wire [                  11:2] cfg_off_stat,
     output wire [                  15:0] cfg_timeout,
     output wire [                   2:0] cfg_pprot,
     output wire [                  15:0] cfg_gap,
@@ -286,6 +286,9 @@ module us_regs #(
   wire bad_src_cfg = (merged[15:0] == 16'd0) | (merged[31:19] != 13'd0);
   wire bad_cmd_cfg = (merged[31:16] != 16'd0);
 
+  // The source registers lock on BUSY alone: a write set up on the clock a request is taken
+  // is accepted and lands after the request has copied them (us_fetch), so it acts from the
+  // next request.
   reg refuse_write;
   always @* begin
     case (1'b1)
@@ -476,13 +479,14 @@ module us_regs #(
   assign cfg_stop2       = stop2_reg;
   assign cfg_div         = div_reg;
   assign cfg_rts_thr     = rts_thr_reg;
-  assign cfg_src_base    = src_base_reg;
-  assign cfg_off_index   = off_index_reg;
-  assign cfg_off_data    = off_data_reg;
-  assign cfg_off_lag     = off_lag_reg;
-  assign cfg_off_peak    = off_peak_reg;
-  assign cfg_off_time    = off_time_reg;
-  assign cfg_off_stat    = off_stat_reg;
+  // Bits 1:0 of the base and offsets are always 0: writes that set them are refused.
+  assign cfg_src_base    = src_base_reg[31:2];
+  assign cfg_off_index   = off_index_reg[11:2];
+  assign cfg_off_data    = off_data_reg[11:2];
+  assign cfg_off_lag     = off_lag_reg[11:2];
+  assign cfg_off_peak    = off_peak_reg[11:2];
+  assign cfg_off_time    = off_time_reg[11:2];
+  assign cfg_off_stat    = off_stat_reg[11:2];
   assign cfg_timeout     = timeout_reg;
   assign cfg_pprot       = pprot_reg;
   assign cfg_gap         = gap_reg;
