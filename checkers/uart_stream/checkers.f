@@ -13,3 +13,5 @@ checkers/uart_stream/us_rx_model_chk.sv
 checkers/uart_stream/us_rx_model_bind.sv
 checkers/uart_stream/uart_stream_chk.sv
 checkers/uart_stream/uart_stream_bind.sv
+checkers/uart_stream/us_src_copy_chk.sv
+checkers/uart_stream/us_src_copy_bind.sv

@@ -1678,10 +1678,13 @@
     end
   endtask
 
+  // ---- source-register writes racing a request's take clock ---------------------------------
+  `include "tb_us_race_cases.svh"
+
   // ---- dispatcher: each case in its own process, so that each compiles as its own function
-  string case_names[14] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
+  string case_names[18] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
                             "errors", "cmd", "cmd_saturate", "starts", "resets", "throughput",
-                            "random"};
+                            "random", "race_ctrl", "race_host", "race_edge", "race_level"};
   int    case_req = -1;
   bit    case_done = 1'b0;
   int    random_iterations = 40;
@@ -1707,6 +1710,10 @@
   `US_CASE_PROCESS(11, case_resets())
   `US_CASE_PROCESS(12, case_throughput())
   `US_CASE_PROCESS(13, case_random(random_iterations))
+  `US_CASE_PROCESS(14, case_race(RACE_CTRL_DUMP, RACE_CTRL_RESULT))
+  `US_CASE_PROCESS(15, case_race(RACE_HOST, RACE_HOST))
+  `US_CASE_PROCESS(16, case_race(RACE_EDGE, RACE_EDGE))
+  `US_CASE_PROCESS(17, case_race(RACE_LEVEL, RACE_LEVEL_IDLE))
 
   task automatic run_case(input string name);
     int id;

@@ -4,7 +4,7 @@
 US_BENCH_FILES := $(call block_rtl,uart_stream) $(call block_chk,uart_stream) \
                   tests/uart_stream/us_host_model.sv tests/uart_stream/us_src_model.sv \
                   tests/uart_stream/tb_uart_stream.sv
-US_BENCH_DEPS  := tests/uart_stream/tb_uart_stream_cases.svh
+US_BENCH_DEPS  := tests/uart_stream/tb_uart_stream_cases.svh tests/uart_stream/tb_us_race_cases.svh
 
 # name, case, seed, extra Verilator flags, timeout
 define US_TEST
@@ -33,6 +33,11 @@ $(eval $(call US_TEST,us_starts,starts,17,-GREC_PAIRS=64,120))
 $(eval $(call US_TEST,us_resets,resets,18,-GREC_PAIRS=64,120))
 $(eval $(call US_TEST,us_throughput,throughput,19,,180))
 $(eval $(call US_TEST,us_random,random +iterations=40,20,-GREC_PAIRS=64,180))
+# A source-register write set up around the clock a request is taken, per request source.
+$(eval $(call US_TEST,us_race_ctrl,race_ctrl,24,-GREC_PAIRS=64,120))
+$(eval $(call US_TEST,us_race_host,race_host,25,-GREC_PAIRS=64,120))
+$(eval $(call US_TEST,us_race_edge,race_edge,26,-GREC_PAIRS=64,120))
+$(eval $(call US_TEST,us_race_level,race_level,27,-GREC_PAIRS=64,120))
 
 # Outside `make test`: CMD_COUNT saturation (65 540 characters) and a long random seed.
 US_LONG_TESTS := us_cmd_saturate us_random_long
