@@ -816,6 +816,12 @@ apb master        source with random wait states: every pair and header word in 
 host commands     DUMP, RESULT, PING token, ABORT mid-dump, unknown opcode; bad CHECK,
                   stray bytes, errored bytes, gap limit; CMD_COUNT and saturation
 starts            register, event edge and level, host; arbitration and START_IGNORED
+source races      a write to each of SRC_BASE .. SRC_CFG set up one clock before, on and
+                  after a request's take clock, for a host command, an event edge and
+                  an event level (from idle and once idle), against a second source
+                  model: the request reads one source with one PPROT and timeout, the
+                  write acts from the next request; a register request at its nearest
+                  clocks (its own write holds the slave port on the take clock)
 registers         reset values, RW, W1C with PSTRB, every PSLVERR rule of 3.3, irq latency
 resets            hard reset and soft reset mid-character, mid-packet, during a transfer
 throughput        full DUMP at 3 Mbaud with CTS asserted: no idle bit time between
@@ -839,6 +845,9 @@ Bound checkers (``checkers/uart_stream/``, concurrent SVA under Verilator):
 - Cross-unit invariants (``uart_stream_chk``): no packet byte pushed into a full TX FIFO
   (no byte lost); never two TX FIFO writers on one clock; the pair FIFO never overflows;
   BUSY covers every master transfer; ``irq`` one clock behind IRQ_STATUS AND IRQ_ENABLE.
+- One request, one source (``us_src_copy_chk``): every master transfer's address, PPROT
+  and timeout come from the source registers as they were on its request's take clock; an
+  accepted source-register write saw BUSY 0 in its setup phase.
 - Receiver (``us_rx_chk``): an entry is a one-clock pulse on the clock after a tick; a break
   entry has data 0 and neither FE nor PE. ``us_rx_model_chk`` runs a model of the rules of
   5.2 beside the receiver and compares every entry, flag and the idle state.
