@@ -79,9 +79,9 @@ module apb_regs_rules_chk (
       set_bits[`LD_CTRL_SW_TRIG] ? 4'b0001 : 4'b0000;
   wire ctrl_write_ok = accepted && pwrite && (paddr == `LD_REG_CTRL);
 
-  // Observers. "Armed" for the register rules starts on the clock after an ARM write
-  // completes and ends on the clock after an ABORT write completes (one that meets a running
-  // measurement); readback is refused from the clock after a SOFT_RESET write completes.
+  // Observers. "Armed" for the register rules is STATUS.ARMED: it starts on the clock after
+  // an ARM write completes and ends on the clock after an ABORT write that meets a running
+  // measurement, or a SOFT_RESET write, completes; readback is refused from then on too.
   logic run_prev_reg;
   logic write_ok_reg;
   logic read_ok_reg;
@@ -95,6 +95,9 @@ module apb_regs_rules_chk (
   logic result_valid_setup_reg;
   logic soft_reset_setup_reg;
   logic [31:0] merged_reg;
+
+  // STATUS.ARMED as the setup phase of an access sees it.
+  wire armed_shown = ((armed && !abort_written_reg) || arm_written_reg) && !soft_reset_written_reg;
 
   always_ff @(posedge clk) begin
     run_prev_reg <= rst_n;
@@ -125,7 +128,7 @@ module apb_regs_rules_chk (
       default:            merged_reg <= corr_index_merged;
     endcase
     if (setup_phase) begin
-      locked_setup_reg       <= (armed && !abort_written_reg) || arm_written_reg;
+      locked_setup_reg       <= armed_shown;
       rec_valid_setup_reg    <= rec_valid && !(armed && abort_written_reg);
       result_valid_setup_reg <= result_valid && !(armed && abort_written_reg);
       soft_reset_setup_reg   <= soft_reset_written_reg;
@@ -158,6 +161,16 @@ module apb_regs_rules_chk (
   a_locked_refused :
   assert property (p_locked_refused)
   else $error("apb_regs: write to locked 0x%03h while armed not refused", paddr);
+
+  // The other side of the lock: with nothing armed at its setup phase (back to back with a
+  // SOFT_RESET write or an ABORT that meets a measurement included) a legal value is taken.
+  property p_locked_open;
+    @(posedge clk) disable iff (!rst_n) (complete && pwrite && locked && !value_bad &&
+      !locked_setup_reg) |-> !pslverr;
+  endproperty
+  a_locked_open :
+  assert property (p_locked_open)
+  else $error("apb_regs: legal write to 0x%03h refused with nothing armed", paddr);
 
   property p_value_refused;
     @(posedge clk) disable iff (!rst_n) (complete && pwrite && value_bad) |-> pslverr;
@@ -280,13 +293,19 @@ module apb_regs_rules_chk (
         command_reg
     );
 
-  // Cover points: each refusal, a locked write back to back after ARM, a partial-lane write.
+  // Cover points: each refusal, a locked write back to back after ARM, after an ABORT and
+  // after a SOFT_RESET that meet a measurement, a partial-lane write.
   c_locked_after_arm :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && pslverr && !armed);
   c_locked_after_abort :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && !pslverr && !locked_setup_reg && $past(
+      armed, 1
+  ));
+  c_locked_after_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      complete && pwrite && locked && !pslverr && soft_reset_setup_reg && $past(
       armed, 1
   ));
   c_value_refused :

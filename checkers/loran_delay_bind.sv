@@ -21,5 +21,6 @@ bind loran_delay loran_delay_chk #(
     .win_done    (win_done),
     .capturing   (capturing),
     .rec_done    (rec_done),
-    .pk_done     (pk_done)
+    .pk_done     (pk_done),
+    .result_valid(result_valid)
 );

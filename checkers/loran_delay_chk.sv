@@ -1,5 +1,6 @@
-// Cross-unit checker of loran_delay: the tagged stream against the ADC strobe, and the
-// measurement state against the trigger, correlator, capture record and peak finder.
+// Cross-unit checker of loran_delay: the tagged stream against the ADC strobe, the
+// measurement state against the trigger, correlator, capture record and peak finder, and
+// RESULT_VALID against the results it announces.
 `include "loran_delay_defs.vh"
 
 module loran_delay_chk #(
@@ -29,7 +30,8 @@ module loran_delay_chk #(
     input logic       win_done,
     input logic       capturing,
     input logic       rec_done,
-    input logic       pk_done
+    input logic       pk_done,
+    input logic       result_valid
 );
 
   localparam logic [1:0] IDLE = `LD_STATE_IDLE;
@@ -171,6 +173,16 @@ module loran_delay_chk #(
   a_window_gives_result :
   assert property (p_window_gives_result)
   else $error("loran_delay: completed window without a peak result");
+
+  // RESULT_VALID rises on the clock peak publishes the results, never before, so that no
+  // STATUS word pairs it with an earlier result's OUT_OF_RANGE and a result register read
+  // after it returns the new result.
+  property p_result_valid_on_publish;
+    @(posedge clk) disable iff (!rst_n) !result_valid ##1 result_valid |-> pk_done;
+  endproperty
+  a_result_valid_on_publish :
+  assert property (p_result_valid_on_publish)
+  else $error("loran_delay: RESULT_VALID rose without the peak's results published");
 
   // Record: capturing only while armed (it stops the clock after an abort or soft-reset
   // pulse), and the record completes only in ACQUIRE.

@@ -257,16 +257,34 @@ module meas_ctrl_chk (
   assert property (p_meas_done_pulse)
   else $error("meas_ctrl: meas_done longer than one clock or not from ACQUIRE");
 
+  // result_valid rises on the clock the results are published, two clocks after a win_done
+  // in ACQUIRE, unless a soft reset, an ABORT that meets a measurement or an accepted ARM is
+  // taken on the clock of win_done or on the clock between.
+  wire result_cleared = cmd_soft_reset || (cmd_abort && state != IDLE) ||
+      (cmd_arm && !cmd_abort && state == IDLE);
+  wire window_result = win_done && state == ACQUIRE && !result_cleared;
+  wire result_kept = rst_n && !result_cleared;
+
   property p_result_set_cause;
     @(posedge clk) disable iff (!rst_n) !result_valid ##1 result_valid |-> $past(
-        win_done
+        window_result, 2
+    ) && $past(
+        !result_cleared, 1
     );
   endproperty
   a_result_set_cause :
   assert property (p_result_set_cause)
-  else $error("meas_ctrl: result_valid set without win_done");
+  else $error("meas_ctrl: result_valid set other than two clocks after win_done in ACQUIRE");
 
-  // Cover points: every transition of the table, including the re-arm and each abort.
+  property p_result_set;
+    @(posedge clk) disable iff (!rst_n) window_result ##1 result_kept |=> result_valid;
+  endproperty
+  a_result_set :
+  assert property (p_result_set)
+  else $error("meas_ctrl: result_valid not set two clocks after win_done in ACQUIRE");
+
+  // Cover points: every transition of the table, including the re-arm and each abort; a
+  // result set, and one cleared on the clock between win_done and its publish.
   c_arm :
   cover property (@(posedge clk) disable iff (!rst_n) state == IDLE ##1 state == ARMED);
   c_enable :
@@ -286,5 +304,9 @@ module meas_ctrl_chk (
   cover property (@(posedge clk) disable iff (!rst_n) state == ACQUIRE ##1 abort);
   c_soft_reset_armed :
   cover property (@(posedge clk) disable iff (!rst_n) state != IDLE ##1 soft_reset);
+  c_result_set :
+  cover property (@(posedge clk) disable iff (!rst_n) window_result ##2 result_valid);
+  c_result_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) window_result ##1 result_cleared);
 
 endmodule

@@ -1,5 +1,6 @@
 # apb_regs: APB4 handshake (PSLVERR with PREADY in the access phase, at most 3 wait states,
-# PRDATA 0 on errors and writes) and no effect of a refused write.
+# PRDATA 0 on errors and writes), no effect of a refused write, and the WINDOW lock: refused
+# while armed, taken back to back with a SOFT_RESET write.
 [options]
 mode prove
 depth 4

@@ -1,7 +1,8 @@
 // Formal harness of apb_regs: APB4 master rules and the readback fetch latency of 1 to 3
 // clocks are assumed; the slave's handshake is asserted (PSLVERR only with PREADY in an
 // access phase, at most 3 wait states, PRDATA 0 on an error or a write), and a refused
-// write has no effect (WINDOW, PRETRIG, HOLDOFF, THRESH, CTRL fields unchanged, no command).
+// write has no effect (WINDOW, PRETRIG, HOLDOFF, THRESH, CTRL fields unchanged, no command);
+// a WINDOW write is refused while armed and taken back to back with a SOFT_RESET write.
 `include "loran_delay_defs.vh"
 
 module apb_regs_formal (
@@ -204,6 +205,16 @@ module apb_regs_formal (
     end
   end
 
+  // Environment: meas_ctrl answers a soft-reset command on the next clock with its one-clock
+  // soft_reset pulse and IDLE, so armed is low then; the pulse comes at no other time.
+  reg cmd_soft_reset_prev_reg;
+  always @(posedge clk) cmd_soft_reset_prev_reg <= rst_n && cmd_soft_reset;
+
+  always @* begin
+    if (!init_reg) assume (soft_reset == cmd_soft_reset_prev_reg);
+    if (cmd_soft_reset_prev_reg) assume (!armed);
+  end
+
   always @* begin
     if (buf_rd_valid) assume (buf_pend_reg);
     if (buf_pend_reg && buf_age_reg == 2'd3) assume (buf_rd_valid);
@@ -220,6 +231,7 @@ module apb_regs_formal (
   reg         done_write_prev_reg;
   reg  [11:0] done_addr_prev_reg;
   reg         armed_setup_reg;
+  reg         soft_reset_setup_reg;
   reg  [10:0] window_prev_reg;
   reg  [10:0] pretrig_prev_reg;
   reg  [15:0] holdoff_prev_reg;
@@ -244,10 +256,11 @@ module apb_regs_formal (
     done_write_prev_reg <= pwrite;
     done_addr_prev_reg  <= paddr;
     if (setup_phase) begin
-      // An ABORT that meets a running measurement ends "armed" from the clock after its
-      // write, the clock its command pulse is out.
-      armed_setup_reg   <= armed && !cmd_abort;
-      window_merged_reg <= window_merged;
+      // An ABORT that meets a running measurement, or a SOFT_RESET, ends "armed" from the
+      // clock after its write, the clock its command pulse is out.
+      armed_setup_reg      <= armed && !cmd_abort && !cmd_soft_reset;
+      soft_reset_setup_reg <= cmd_soft_reset;
+      window_merged_reg    <= window_merged;
     end
     window_prev_reg  <= cfg_window;
     pretrig_prev_reg <= cfg_pretrig;
@@ -258,6 +271,13 @@ module apb_regs_formal (
 
   wire good_write_prev = done_prev_reg && done_ok_prev_reg && done_write_prev_reg;
   wire unmapped = (paddr[1:0] != 2'b00) || (paddr > `LD_REG_CORR_DATA);
+  wire window_legal = (window_merged_reg != 32'd0) && (window_merged_reg <= `LD_WINDOW_MAX);
+
+  // A WINDOW write back to back with a SOFT_RESET write (its setup phase on the clock after
+  // the SOFT_RESET write completes) meets nothing armed: a legal value is taken.
+  a_window_open :
+  assert property (@(posedge clk) init_reg || !(complete && pwrite && paddr == `LD_REG_WINDOW &&
+                   soft_reset_setup_reg && window_legal) || !pslverr);
 
   always @* begin
     if (!init_reg) begin
@@ -315,6 +335,8 @@ module apb_regs_formal (
               (buf_pend_reg ? buf_age_reg : corr_age_reg) == waits_reg + 1'b1));
       l_waits : assert (waits_reg <= WAIT_MAX && (waits_reg == 3'd0 || wait_prev_reg));
       l_prdata : assert (prdata == 32'd0 || (in_transfer && !pwrite && dut.accept_reg));
+      l_soft_reset_pending :
+      assert (dut.soft_reset_pending_reg == (cmd_soft_reset || cmd_soft_reset_prev_reg));
     end
   end
 

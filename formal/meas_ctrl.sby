@@ -1,5 +1,6 @@
-# meas_ctrl: the samples-since-ARM count saturates at 65535, and the trigger is enabled
-# exactly when HOLDOFF, PRETRIG and priming are met.
+# meas_ctrl: the samples-since-ARM count saturates at 65535, the trigger is enabled
+# exactly when HOLDOFF, PRETRIG and priming are met, and RESULT_VALID rises exactly two
+# clocks after win_done in ACQUIRE unless a command clears it.
 [options]
 mode prove
 depth 4

@@ -1,7 +1,9 @@
 // Formal harness of meas_ctrl: the count of tagged samples since the arm pulse is the
 // specification's, saturating at 65535 (it never wraps, however long ARMED waits), and ARMED
 // moves to WAIT_TRIG exactly when that count has reached HOLDOFF and PRETRIG with the history
-// primed: never before, and on the next clock once met. Commands and the stream are free.
+// primed: never before, and on the next clock once met. result_valid rises exactly two clocks
+// after a win_done in ACQUIRE with no soft reset, ABORT or ARM taken on those two clocks.
+// Commands and the stream are free.
 `include "loran_delay_defs.vh"
 
 module meas_ctrl_formal (
@@ -21,8 +23,10 @@ module meas_ctrl_formal (
     input wire        rec_done
 );
 
+  localparam [1:0] STATE_IDLE = `LD_STATE_IDLE;
   localparam [1:0] STATE_ARMED = `LD_STATE_ARMED;
   localparam [1:0] STATE_WAIT_TRIG = `LD_STATE_WAIT_TRIG;
+  localparam [1:0] STATE_ACQUIRE = `LD_STATE_ACQUIRE;
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   wire       soft_reset;
@@ -91,9 +95,40 @@ module meas_ctrl_formal (
     past_at_max_reg <= (state == STATE_ARMED) && (dut.n_arm_reg == COUNT_MAX);
   end
 
+  // A command that clears result_valid on this clock: a soft reset, an ABORT that meets a
+  // measurement, an ARM taken in IDLE. A window result: win_done in ACQUIRE with none of them.
+  wire result_cleared = cmd_soft_reset || (cmd_abort && state != STATE_IDLE) ||
+      (cmd_arm && !cmd_abort && state == STATE_IDLE);
+  wire window_result = win_done && (state == STATE_ACQUIRE) && !result_cleared;
+
+  // result_valid, window results and clears of the last two clocks.
+  reg prev_result_valid_reg;
+  reg prev_window_result_reg;
+  reg prev_kept_reg;
+  reg prev2_window_result_reg;
+  reg prev2_valid_reg;
+
+  always @(posedge clk) begin
+    prev_result_valid_reg   <= result_valid;
+    prev_window_result_reg  <= rst_n && window_result;
+    prev_kept_reg           <= rst_n && !result_cleared;
+    prev2_window_result_reg <= prev_window_result_reg;
+    prev2_valid_reg         <= past_valid_reg;
+  end
+
   // The edge between the previous clock and this one sampled rst_n high.
   wire step = past_valid_reg;
   wire armed_to_wait = (past_state_reg == STATE_ARMED) && (state == STATE_WAIT_TRIG);
+  wire result_rise = !prev_result_valid_reg && result_valid;
+
+  // result_valid rises only two clocks after a window result with nothing cleared between,
+  // and always then: the clock peak publishes the results.
+  a_result_set_cause :
+  assert property (@(posedge clk) init_reg || !(step && result_rise) ||
+                   (prev2_valid_reg && prev2_window_result_reg && prev_kept_reg));
+  a_result_set :
+  assert property (@(posedge clk) init_reg || !(step && prev2_window_result_reg &&
+                   prev_kept_reg) || result_valid);
 
   always @* begin
     if (!init_reg) begin

@@ -554,6 +554,75 @@ def top_aborts():
     write_test(b)
 
 
+def top_softreset_b2b():
+    """After an ARM that leaves the block ARMED (the history is not primed yet) and ten idle
+    clocks, a SOFT_RESET write and, back to back with it, a write to each locked register
+    (taken, its value read back) or a STATUS read (nothing armed)."""
+    b = Builder("top_softreset_b2b", 909)
+    reg = lm.REG
+    probes = (("WINDOW", 7), ("STATUS", None), ("THRESH", thresh(40, 10, 3)),
+              ("HOLDOFF", 99), ("PRETRIG", 300))
+    b.extend_to(len(probes) + 4)
+    for n, (name, data) in enumerate(probes):
+        write = data is not None
+        # The ARM write completes 2 clocks after its edge; the next setup phase 10 clocks later.
+        b.op("cmd", n, lm.REG_PHASE, hex(lm.CTRL_ARM))
+        b.op("b2b", n, lm.REG_PHASE + 12, hex(lm.CTRL_SOFT_RESET), int(write), hex(reg[name]),
+             hex(data or 0), hex(0xF))
+        if write:
+            b.op("apb", 0, hex(reg[name]), 0, 0)
+    model = b.run_model()
+    b2b = [line.split() for line in model.out if line.startswith("b2b ")]
+    reads = [line.split() for line in model.out if line.startswith("apb ")]
+    assert len(b2b) == len(probes) and len(reads) == len(probes) - 1
+    for (name, data), line in zip(probes, b2b):
+        assert line[8] == "0", (name, line)  # accepted
+        if data is None:
+            assert int(line[9], 16) & lm.STATUS_ARMED == 0, line
+    for (name, data), line in zip([p for p in probes if p[1] is not None], reads):
+        assert int(line[6], 16) == data, (name, line)
+    write_test(b)
+
+
+def top_result_publish():
+    """STATUS polled on every clock around four publishes, alternately at lag +146
+    (OUT_OF_RANGE) and at lag 0, each the clock after the other's: x0 is +100 throughout, x1
+    0 but for one +100 sample, WINDOW 1 and PRETRIG 0, only the software trigger enabled.
+    Each measurement is aborted after its publish, while its record runs."""
+    b = Builder("top_result_publish", 808)
+    reg = lm.REG
+    first, spacing = 300, 300  # trigger samples: no x1 sample of one window in another's
+    poll_phase = lm.PEAK_DONE - 14  # 12 clocks before win_done (2 before the publish)
+    poll_count = 16
+    cases = ((lm.MAX_LAG, 0), (0, 0), (lm.MAX_LAG, 1), (0, 1))  # lag, poll phase offset
+    length = first + spacing * len(cases) + 40
+    b.put(0, 0, np.full(length, 100.0))
+    b.put(1, 0, np.zeros(length))
+    b.config(0, holdoff=0, pretrig=0, window=1, ch_en=0)
+    for index, (lag, offset) in enumerate(cases):
+        trig = first + spacing * index
+        # R[k] = x0[T-146] x1[T-146+k]: the +100 of x1 at T-146+lag.
+        b.v1[trig - lm.MAX_LAG + lag] = 100.0
+        b.op("arm", trig - 20, 0)
+        b.op("at", trig - 1)
+        b.op("swtrig")
+        b.op("statuspoll", trig, poll_phase + offset, poll_count)
+        b.op("apb", 0, hex(reg["TRIG_TIME"]), 0, 0)
+        b.op("abort", trig + 1, lm.REG_PHASE)
+    model = b.run_model()
+    polls = [line.split() for line in model.out if line.startswith("statuspoll ")]
+    times = [line.split() for line in model.out if line.startswith("apb ")]
+    assert len(polls) == len(cases) and len(times) == len(cases)
+    for index, ((lag, _), poll, time) in enumerate(zip(cases, polls, times)):
+        before, after, got_lag = (int(v, 16) for v in poll[4:7])
+        assert int(time[6], 16) == first + spacing * index, time
+        assert got_lag == lag, poll
+        assert bool(after & lm.STATUS_OUT_OF_RANGE) == (lag == lm.MAX_LAG), poll
+        assert after & lm.STATUS_RESULT_VALID and not before & lm.STATUS_RESULT_VALID, poll
+        assert after & lm.STATUS_STATE == lm.STATE_ACQUIRE, poll
+    write_test(b)
+
+
 # ---- top_random: constrained-random plans on the live model ---------------------------
 RANDOM_SAMPLE_DIV = 768  # the build's SAMPLE_DIV (test.mk), for the bench's timing
 APB_CLOCKS = 6  # an access with its wait states, rounded up
@@ -1102,7 +1171,8 @@ def top_random_long():
 
 
 GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts,
-              top_random_s1, top_random_s2, top_random_long)
+              top_softreset_b2b, top_result_publish, top_random_s1, top_random_s2,
+              top_random_long)
 
 
 def main():

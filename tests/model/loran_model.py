@@ -63,6 +63,7 @@ STICKY_MASK = 0x70000
 STATUS_STATE, STATUS_ARMED, STATUS_TRIGGERED, STATUS_FIRST_CH = 0x3, 0x4, 0x8, 0x30
 STATUS_RESULT_VALID, STATUS_OUT_OF_RANGE, STATUS_RECORD_READY = 0x40, 0x80, 0x100
 STATUS_PRIMED = 0x200
+STATUS_RESULT_OVERRUN = 0x40000
 
 
 def code_to_sample(code):
@@ -642,6 +643,45 @@ class Model:
             write, addr, data, strb = args
             err, value = self.apb(bool(write), addr, data, strb)
             self.emit("apb", write, addr, data, strb, err, value)
+        elif kind == "cmd":
+            # A command write (ARM or SOFT_RESET) at an edge, nothing after it. It completes
+            # two clocks later: an ARM completing by SAMPLE_PHASE - 8 makes sample n a0, one
+            # completing at SAMPLE_PHASE + 8 or later the next sample.
+            n, phase, command = args
+            self.at(n, phase)
+            if command == CTRL_ARM:
+                if phase + 2 <= SAMPLE_PHASE - 8:
+                    self.arm(n)
+                elif phase + 2 >= SAMPLE_PHASE + 8:
+                    self.arm(n + 1)
+                else:
+                    raise SystemExit("model: ARM completing next to the sample strobe")
+            elif command == CTRL_SOFT_RESET:
+                self.soft_reset(n, phase)
+            else:
+                raise SystemExit(f"model: cmd command {command:#x}")
+            self.emit("cmd", n, phase, command)
+        elif kind == "statuspoll":
+            # STATUS read back to back from phase `phase` of sample n on, across the publish of
+            # the result of a window whose last sample is n, while its record still runs; a
+            # RESULT_LAG read follows the first STATUS that shows the new result. Every STATUS
+            # is the one before the publish or the one after it: the publish changes
+            # RESULT_VALID, OUT_OF_RANGE and RESULT_OVERRUN together, nothing else.
+            n, phase, count = args
+            if len(self.x0) > n:
+                raise SystemExit(f"model: statuspoll at sample {n} comes after its sample")
+            overrun = self.overrun
+            self.at(n, phase, any_phase=True)
+            meas = self.done_meas
+            if (self.meas is not meas or meas is None or meas.record_done
+                    or meas.trig + meas.window - 1 != n or phase >= PEAK_DONE - 8):
+                raise SystemExit(f"model: statuspoll at sample {n} without a publish in its "
+                                 "sweep, a running record and a start before the publish")
+            after = self.status()
+            published = STATUS_RESULT_VALID | STATUS_OUT_OF_RANGE | STATUS_RESULT_OVERRUN
+            before = (after & ~published) | (overrun << 18)
+            _, lag = self.apb(False, REG["RESULT_LAG"], 0, 0)
+            self.emit("statuspoll", n, phase, count, before, after, lag)
         elif kind == "armb2b":
             # ARM and, back to back with it, a write that the lock must refuse.
             n, phase, addr, data = args

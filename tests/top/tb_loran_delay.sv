@@ -407,6 +407,63 @@ module tb_loran_delay #(
       fail($sformatf("%s: read %08h, expected %08h (mask %08h)", what, data, expected, mask));
   endtask
 
+  // STATUS read back to back `count` times, from before a result's publish to after it: each
+  // word is the model's STATUS before the publish or the one after it, in that order, so no
+  // word shows RESULT_VALID with an earlier result's OUT_OF_RANGE; a RESULT_LAG read back to
+  // back with the first word after the publish returns the new lag.
+  task automatic status_poll(input int count, input logic [31:0] status_before,
+                             input logic [31:0] status_after, input logic [31:0] lag);
+    logic [31:0] word;
+    logic [31:0] got_lag;
+    bit err;
+    int first_after;
+    first_after = -1;
+    for (int i = 0; i < count; i++) begin
+      apb_transfer(1'b0, `LD_REG_STATUS, 32'd0, 4'h0, word, err, 1'b1);
+      if (err) fail($sformatf("STATUS poll %0d refused", i));
+      if (word[`LD_STATUS_RESULT_VALID] &&
+          word[`LD_STATUS_OUT_OF_RANGE] !== status_after[`LD_STATUS_OUT_OF_RANGE])
+        fail($sformatf(
+             "STATUS poll %0d: %08h shows RESULT_VALID with OUT_OF_RANGE %b, the new result's is %b",
+             i,
+             word,
+             word[`LD_STATUS_OUT_OF_RANGE],
+             status_after[`LD_STATUS_OUT_OF_RANGE]
+             ));
+      if (word === status_after && first_after < 0) begin
+        first_after = i;
+        apb_transfer(1'b0, `LD_REG_RESULT_LAG, 32'd0, 4'h0, got_lag, err, 1'b1);
+        if (err || got_lag !== lag)
+          fail($sformatf(
+               "RESULT_LAG back to back with the first STATUS of the new result: %08h (PSLVERR %b), expected %08h",
+               got_lag,
+               err,
+               lag
+               ));
+      end else if (word !== status_after && (word !== status_before || first_after >= 0)) begin
+        fail($sformatf(
+             "STATUS poll %0d: %08h, expected %08h before the publish or %08h after it",
+             i,
+             word,
+             status_before,
+             status_after
+             ));
+      end
+    end
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwdata = $urandom;
+    s_apb_paddr = 12'($urandom);
+    if (first_after <= 0)
+      fail($sformatf(
+           "STATUS poll: the publish is not inside the %0d reads (first read after it: %0d)",
+           count,
+           first_after
+           ));
+    $display("STATUS poll of %0d reads: the new result from read %0d on, STATUS %08h then %08h",
+             count, first_after, status_before, status_after);
+  endtask
+
   // ---- waveform ---------------------------------------------------------------------------------
   logic [23:0] wave_mem[WAVE_MAX];
 
@@ -870,6 +927,29 @@ module tb_loran_delay #(
             if (op == "stuck") stuck_frames[channel][frame] = int'(b);
             else late_frames[channel][frame] = int'(b);
           end
+        end
+        "cmd": begin
+          // A command write at an edge with nothing after it: the bus stays idle.
+          n = next_hex();
+          phase = next_hex();
+          a = next_hex();
+          wait_edge(n, phase);
+          if (a[`LD_CTRL_ARM]) begin
+            trig_seen_count = 0;
+            trig_seen_sample = -1;
+            sweep_count = 0;
+          end
+          reg_write(`LD_REG_CTRL, ctrl_mode | a, 1'b0, "command");
+        end
+        "statuspoll": begin
+          n = next_hex();
+          phase = next_hex();
+          a = next_hex();
+          b = next_hex();
+          c = next_hex();
+          d = next_hex();
+          wait_edge(n, phase);
+          status_poll(int'(a), b, c, d);
         end
         "b2b": begin
           // A command write at an edge and any access back to back with it.

@@ -61,6 +61,24 @@ abort_race.files    := $(RTL_FILES) $(CHECKER_FILES) tests/common/adc_serial_mod
 abort_race.seed     := 501
 abort_race.timeout  := 300
 
+# After an ARM and ten idle clocks, a SOFT_RESET write with a locked-register write or a STATUS
+# read back to back: the write is taken, STATUS reads nothing armed.
+TESTS += top_softreset_b2b
+top_softreset_b2b.top     := tb_loran_delay
+top_softreset_b2b.files   := $(TOP_BENCH_FILES)
+top_softreset_b2b.pre     := $(call top_model_pre,top_softreset_b2b)
+top_softreset_b2b.args    := $(call top_args,top_softreset_b2b)
+top_softreset_b2b.timeout := 300
+
+# STATUS polled back to back on every clock around four publishes, alternately out of range
+# and in range: no word shows RESULT_VALID with the earlier result's OUT_OF_RANGE.
+TESTS += top_result_publish
+top_result_publish.top     := tb_loran_delay
+top_result_publish.files   := $(TOP_BENCH_FILES)
+top_result_publish.pre     := $(call top_model_pre,top_result_publish)
+top_result_publish.args    := $(call top_args,top_result_publish)
+top_result_publish.timeout := 300
+
 # Constrained-random plans on fixed seeds, checked by the reference model; built at the
 # shortest legal sample period, which changes no checked value (the sample stream and every
 # register value are counted in samples, the bench's timing in the build's period).

@@ -1733,6 +1733,72 @@ module tb_apb_regs;
     check_all_registers();
   endtask
 
+  // Locked registers back to back with a command write (the write's setup phase on the clock
+  // after the command write completes), against literal values: taken after a SOFT_RESET in
+  // every state and after an ABORT that meets a measurement, refused after an ARM from IDLE,
+  // and taken after a SOFT_RESET back to back with an ARM. PSLVERR and the value read back.
+  task automatic check_locked_back_to_back();
+    logic  [11:0] locked [4];
+    logic  [31:0] legal  [4];
+    logic  [31:0] rdata;
+    logic  [31:0] value;
+    logic  [31:0] held;
+    bit           slverr;
+    string        what;
+    locked = '{`LD_REG_THRESH, `LD_REG_HOLDOFF, `LD_REG_PRETRIG, `LD_REG_WINDOW};
+    legal  = '{32'h0003_0510, 32'd77, 32'd300, 32'd500};
+    if (armed) command(32'h0000_0302);
+    for (int k = 0; k < 4; k++) begin
+      for (int run_state = 0; run_state <= 3; run_state++) begin
+        // SOFT_RESET in IDLE, ARMED, WAIT_TRIG and ACQUIRE.
+        if (run_state != 0) begin
+          command(32'h0000_0301);
+          if (run_state > 1) set_state(2'(run_state));
+        end
+        value = legal[k] + 32'(run_state + 1);
+        what  = $sformatf("0x%03h back to back with SOFT_RESET in state %0d", locked[k], run_state);
+        command_then_write(32'h0000_0304, locked[k], value, rdata, slverr);
+        expect_read({"write to ", what}, rdata, slverr, 32'd0, 1'b0);
+        apb_read(locked[k], rdata);
+        expect_value({"read back of ", what}, rdata, 1'b0, value, 1'b0);
+        // ABORT that meets a measurement in ARMED, WAIT_TRIG and ACQUIRE.
+        if (run_state != 0) begin
+          command(32'h0000_0301);
+          if (run_state > 1) set_state(2'(run_state));
+          value = legal[k] + 32'(run_state + 5);
+          what  = $sformatf("0x%03h back to back with ABORT in state %0d", locked[k], run_state);
+          command_then_write(32'h0000_0302, locked[k], value, rdata, slverr);
+          expect_read({"write to ", what}, rdata, slverr, 32'd0, 1'b0);
+          apb_read(locked[k], rdata);
+          expect_value({"read back of ", what}, rdata, 1'b0, value, 1'b0);
+        end
+      end
+      // ARM from IDLE: refused, the register keeps the value written before.
+      held = legal[k] + 32'd9;
+      apb_write(locked[k], held);
+      what = $sformatf("0x%03h back to back with ARM", locked[k]);
+      command_then_write(32'h0000_0301, locked[k], legal[k] + 32'd10, rdata, slverr);
+      expect_read({"write to ", what}, rdata, slverr, 32'd0, 1'b1);
+      apb_read(locked[k], rdata);
+      expect_value({"read back of ", what}, rdata, 1'b0, held, 1'b0);
+      command(32'h0000_0302);
+      // ARM, SOFT_RESET back to back with it, and the write back to back with that: taken.
+      value = legal[k] + 32'd11;
+      what  = $sformatf("0x%03h back to back with SOFT_RESET after ARM", locked[k]);
+      apb_request(1'b1, `LD_REG_CTRL, 32'h0000_0301, 4'hF, rdata, slverr);
+      command_then_write(32'h0000_0304, locked[k], value, rdata, slverr);
+      expect_read({"write to ", what}, rdata, slverr, 32'd0, 1'b0);
+      apb_read(locked[k], rdata);
+      expect_value({"read back of ", what}, rdata, 1'b0, value, 1'b0);
+      tick(4);
+    end
+    apb_write(`LD_REG_THRESH, `LD_THRESH_RESET);
+    apb_write(`LD_REG_HOLDOFF, 32'd0);
+    apb_write(`LD_REG_PRETRIG, `LD_PRETRIG_RESET);
+    apb_write(`LD_REG_WINDOW, `LD_WINDOW_RESET);
+    check_all_registers();
+  endtask
+
   // Random accesses and events against the model.
   task automatic random_mix(input int count);
     logic [31:0] rdata;
@@ -1807,6 +1873,7 @@ module tb_apb_regs;
     check_soft_reset();
     check_command_status();
     check_abort_rules();
+    check_locked_back_to_back();
     random_mix(RANDOM_OPS);
     // Hard reset in operation: every register back to its reset value.
     hard_reset();

@@ -100,6 +100,7 @@ module tb_meas_ctrl;
     bit win_seen = 1'b0;
     bit rec_seen = 1'b0;
     bit result_valid_now = 1'b0;
+    bit publish_pending = 1'b0;  // a window result waiting for its publish clock
     bit sw_req = 1'b0;
     bit arm_pulse = 1'b0;
     bit abort_pulse = 1'b0;
@@ -130,6 +131,7 @@ module tb_meas_ctrl;
       win_seen = 1'b0;
       rec_seen = 1'b0;
       result_valid_now = 1'b0;
+      publish_pending = 1'b0;
       sw_req = 1'b0;
       arm_pulse = 1'b0;
       abort_pulse = 1'b0;
@@ -146,6 +148,7 @@ module tb_meas_ctrl;
     function void step(input bit in_arm, input bit in_abort, input bit in_soft, input bit in_sw,
                        input bit in_auto, input int holdoff, input int pretrig, input bit in_valid,
                        input bit in_trig, input bit in_primed, input bit in_win, input bit in_rec);
+      bit publish;
       int next_n_arm;
       int old_state;
       old_state   = state_now;
@@ -156,22 +159,29 @@ module tb_meas_ctrl;
       next_n_arm  = (in_valid && !arm_clock && n_arm < N_ARM_MAX) ? n_arm + 1 : n_arm;
       arm_clock   = 1'b0;
       // result_valid is set only by win_done in ACQUIRE: one elsewhere (a window that should
-      // not have run) changes nothing, nor does a rec_done.
+      // not have run) changes nothing, nor does a rec_done. SOFT_RESET, an ABORT that meets a
+      // measurement and an accepted ARM clear it and drop a pending publish.
       if (!in_soft && !(in_abort && state_now != IDLE) && state_now != ACQUIRE) begin
         if (in_win) stray_win[state_now]++;
         if (in_rec) stray_rec[state_now]++;
       end
+      // A win_done in ACQUIRE publishes its result two clocks later: result_valid shows from
+      // the clock after the next edge, unless a command taken on that edge clears it.
+      publish = publish_pending;
+      publish_pending = 1'b0;
       if (in_soft) begin
         soft_from[state_now]++;
         state_now = IDLE;
         soft_pulse = 1'b1;
         result_valid_now = 1'b0;
+        publish = 1'b0;
         sw_req = 1'b0;
       end else if (in_abort && state_now != IDLE) begin
         abort_from[state_now]++;
         state_now = IDLE;
         abort_pulse = 1'b1;
         result_valid_now = 1'b0;
+        publish = 1'b0;
         sw_req = 1'b0;
       end else begin
         if (in_abort) ignored_abort++;
@@ -184,6 +194,7 @@ module tb_meas_ctrl;
               take_arm();
               next_n_arm = 0;
               result_valid_now = 1'b0;
+              publish = 1'b0;
             end
           end
           ARMED: begin
@@ -206,7 +217,7 @@ module tb_meas_ctrl;
             end
           end
           default: begin
-            if (in_win) result_valid_now = 1'b1;
+            if (in_win) publish_pending = 1'b1;
             if ((win_seen || in_win) && (rec_seen || in_rec)) begin
               if (in_win && in_rec) done_together++;
               else if (in_rec) done_win_first++;
@@ -228,7 +239,9 @@ module tb_meas_ctrl;
             end
           end
         endcase
-      end  // The software trigger request is set by SW_TRIG in any armed state (it serves the next
+      end
+      if (publish) result_valid_now = 1'b1;
+      // The software trigger request is set by SW_TRIG in any armed state (it serves the next
       // enabled sample, which after an automatic re-arm is the next measurement's), cleared
       // when the trigger fires unless a new request comes on that clock, and never left
       // pending in IDLE.
@@ -477,6 +490,69 @@ module tb_meas_ctrl;
       end
     endcase
     ticks(3);
+  endtask
+
+  // RESULT_VALID rises two clocks after win_done, on the clock the results are published. A
+  // soft reset, an ABORT that meets a measurement or an accepted ARM taken on the clock of
+  // win_done or on the clock between keeps it from rising; any other command does not. The
+  // measurement ends on the clock of win_done (record first, to IDLE or re-armed) or later.
+  task automatic run_result_clock();
+    cmd_e cmds[5] = '{CMD_NONE, CMD_ABORT, CMD_SOFT_RESET, CMD_ARM, CMD_SW_TRIG};
+    int between_state[3] = '{IDLE, ARMED, ACQUIRE};  // the state on the clock between
+    int case_count = 0;
+    for (int ending = 0; ending < 3; ending++) begin
+      for (int when = 0; when < 2; when++) begin
+        foreach (cmds[k]) begin
+          int state_at_cmd;
+          bit want_rise;
+          string what;
+          state_at_cmd = (when == 0) ? ACQUIRE : between_state[ending];
+          want_rise = !(cmds[k] == CMD_SOFT_RESET || (cmds[k] == CMD_ABORT && state_at_cmd != IDLE)
+              || (cmds[k] == CMD_ARM && state_at_cmd == IDLE));
+          what = $sformatf(
+              "%s on the %s (state %0d)",
+              cmds[k].name(),
+              (when == 0) ? "win_done clock" : "clock between",
+              state_at_cmd
+          );
+          command(CMD_SOFT_RESET);
+          primed = 1'b1;
+          configure(0, 0, ending == 1);
+          command(CMD_ARM);
+          wait_state(WAIT_TRIG, 100000, "enable before a result");
+          trig_next_sample = 1'b1;
+          wait_state(ACQUIRE, 5000, "trigger before a result");
+          if (ending != 2) begin
+            rec_at = clock_index + 1;
+            ticks(4);
+          end
+          win_at = clock_index + 1;
+          if (when == 0) queued_cmd = cmds[k];
+          tick();
+          if (when == 1) queued_cmd = cmds[k];
+          tick();
+          if (result_valid !== 1'b0) fail({what, ": result_valid 1 on the clock after win_done"});
+          if (state !== 2'(between_state[ending]) && when == 1)
+            fail($sformatf("%s: bench: state %0d on the clock between", what, state));
+          tick();
+          if (result_valid !== want_rise)
+            fail($sformatf(
+                 "%s: result_valid %b two clocks after win_done, expected %b",
+                 what,
+                 result_valid,
+                 want_rise
+                 ));
+          ticks(3);
+          if (result_valid !== want_rise)
+            fail($sformatf("%s: result_valid %b later, expected %b", what, result_valid, want_rise
+                 ));
+          case_count++;
+        end
+      end
+    end
+    cfg_auto_rearm = 1'b0;
+    command(CMD_SOFT_RESET);
+    $display("tb_meas_ctrl: %0d cases of a command around the publish clock", case_count);
   endtask
 
   int order_holdoff[] = '{3, 5, 2, 4, 6, 0, 1, 0};
@@ -866,6 +942,7 @@ module tb_meas_ctrl;
       run_holdoff_max();
     end else begin
       run_directed();
+      run_result_clock();
       run_random(3_000_000);
       report_coverage();
     end
