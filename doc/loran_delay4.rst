@@ -983,6 +983,13 @@ ld4_top_stats          fixed seeds, noisy impulses with random fractional delays
                        error against the true delay printed. Built at SAMPLE_DIV = 768, like
                        ``loran_delay``'s top_stats
 ld4_top_regs           every PSLVERR rule of 8.4 through the top; the ID and CONFIG words
+ld4_top_unlock         a locked-register write back to back with ARM (refused), with an
+                       ABORT that meets a measurement and with SOFT_RESET (accepted), clock
+                       by clock from reset, read back
+ld4_top_status_poll    STATUS polled back to back from an even and an odd clock across four
+                       publishes alternating lag +146 and lag 0: no word shows RESULT_VALID
+                       with an earlier set's OUT_OF_RANGE; RESULT_LAG read right after the
+                       first RESULT_VALID word is the new one
 =====================  ======================================================================
 
 12.2 Checkers

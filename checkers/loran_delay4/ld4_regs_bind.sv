@@ -1,4 +1,6 @@
 // Binds the register-rule checker to the loran_delay4 register file.
+`include "loran_delay4_defs.vh"
+
 bind ld4_regs ld4_regs_chk u_ld4_regs_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -15,6 +17,7 @@ bind ld4_regs ld4_regs_chk u_ld4_regs_chk (
     .result_valid  (result_valid),
     .soft_reset    (soft_reset),
     .res_done      (res_done),
+    .status_armed  (status_word[`L4_STATUS_ARMED]),
     .cmd_arm       (cmd_arm),
     .cmd_abort     (cmd_abort),
     .cmd_soft_reset(cmd_soft_reset),

@@ -21,6 +21,8 @@ module ld4_regs_chk (
     input logic        result_valid,
     input logic        soft_reset,
     input logic        res_done,
+    // STATUS.ARMED as a read in this setup phase returns it
+    input logic        status_armed,
     // commands and the registers the value rules merge with
     input logic        cmd_arm,
     input logic        cmd_abort,
@@ -70,11 +72,12 @@ module ld4_regs_chk (
       command_reg <= ctrl_command;
     end
   end
-  // An ABORT that meets a running measurement ends "armed" and the readback from the clock
-  // after its write completes, one clock before meas_ctrl reports IDLE. command_reg holds
-  // the command of the write that completed on the clock before.
+  // "Armed" is STATUS.ARMED: from the clock after an accepted ARM write, until the clock after
+  // an ABORT write that meets a running measurement, or a SOFT_RESET write, completes; either
+  // one ends it one clock before meas_ctrl reports IDLE, and the readback with it. command_reg
+  // holds the command of the write that completed on the clock before.
   wire  abort_taken = command_reg == 4'b0100 && armed;
-  wire  armed_rule = (armed || arm_written_reg) && !abort_taken;
+  wire  armed_rule = (armed || arm_written_reg) && !abort_taken && !soft_reset_written_reg;
   wire  readback_gone = soft_reset_written_reg || abort_taken;
 
   // The rules, from the tables of 8.1 and 8.4.
@@ -155,6 +158,14 @@ module ld4_regs_chk (
         expect_refuse
     );
 
+  // STATUS.ARMED is the "armed" of the rules on every clock.
+  property p_status_armed;
+    @(posedge clk) disable iff (!rst_n) status_armed == armed_rule;
+  endproperty
+  a_status_armed :
+  assert property (p_status_armed)
+  else $error("ld4_regs: STATUS.ARMED %b, the rules' armed %b", status_armed, armed_rule);
+
   // Commands: exactly the one the accepted CTRL write asked for, on the clock after it.
   property p_commands;
     @(posedge clk) disable iff (!rst_n)
@@ -213,11 +224,18 @@ module ld4_regs_chk (
   assert property (p_irq)
   else $error("ld4_regs: irq is not the registered OR of the enabled causes");
 
-  // Cover points: a locked write refused back to back after ARM, an overrun, a refused
-  // CORR_DATA read after a soft reset.
+  // Cover points: a locked write refused back to back after ARM, accepted back to back after
+  // SOFT_RESET and after an ABORT that meets a measurement (meas_ctrl still armed), an overrun,
+  // a refused CORR_DATA read after a soft reset.
   c_locked_after_arm :
   cover property (@(posedge clk) disable iff (!rst_n) reg_setup && reg_write && reg_refuse &&
       arm_written_reg && !armed && reg_addr == `L4_REG_WINDOW);
+  c_locked_after_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_setup && reg_write && !reg_refuse &&
+      soft_reset_written_reg && armed && reg_addr == `L4_REG_WINDOW);
+  c_locked_after_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_setup && reg_write && !reg_refuse &&
+      abort_taken && reg_addr == `L4_REG_WINDOW);
   c_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) overrun_event);
   c_corr_after_soft_reset :

@@ -1,5 +1,6 @@
 // Cross-unit checker of loran_delay4: the three peak finders in lockstep, the measurement's
-// end on the interpolator's ready, the publish after the last write-back and the start period.
+// end on the interpolator's ready, RESULT_VALID on the publish clock, the publish after the
+// last write-back and the start period.
 `include "loran_delay4_defs.vh"
 
 module loran_delay4_chk #(
@@ -15,6 +16,9 @@ module loran_delay4_chk #(
     input logic                 meas_win_done,
     input logic [          1:0] meas_state,
     input logic                 result_valid,
+    input logic                 cmd_arm,
+    input logic                 cmd_abort,
+    input logic                 cmd_soft_reset,
     // correlator write-back and window end
     input logic                 acc_wr_valid,
     input logic [          8:0] acc_wr_index,
@@ -98,17 +102,31 @@ module loran_delay4_chk #(
   assert property (p_ready_in_acquire)
   else $error("loran_delay4: interpolation ready with the measurement in state %0d", meas_state);
 
-  // RESULT_VALID rises only on the clock after ready.
-  property p_result_valid_after_ready;
+  // RESULT_VALID rises on the publish clock, 2 clocks after ready, on which every result and
+  // so STATUS.OUT_OF_RANGE change: no STATUS word pairs it with an earlier result's flags.
+  property p_result_valid_on_publish;
     @(posedge clk) disable iff (!rst_n) $rose(
         result_valid
-    ) |-> $past(
-        interp_ready
+    ) |-> interp_done && $past(
+        interp_ready, 2
     );
   endproperty
-  a_result_valid_after_ready :
-  assert property (p_result_valid_after_ready)
-  else $error("loran_delay4: RESULT_VALID rose without the interpolator's ready");
+  a_result_valid_on_publish :
+  assert property (p_result_valid_on_publish)
+  else $error("loran_delay4: RESULT_VALID rose off the publish clock 2 clocks after ready");
+
+  // A publish 2 clocks after ready shows RESULT_VALID, unless an ARM, ABORT or soft reset
+  // command on the clock between cleared it.
+  property p_publish_shows_result_valid;
+    @(posedge clk) disable iff (!rst_n) interp_done && $past(
+        interp_ready, 2
+    ) && !$past(
+        cmd_arm || cmd_abort || cmd_soft_reset
+    ) |-> result_valid;
+  endproperty
+  a_publish_shows_result_valid :
+  assert property (p_publish_shows_result_valid)
+  else $error("loran_delay4: publish after ready without RESULT_VALID");
 
   // Publish within PUBLISH_MAX clocks of the last write-back of the final sweep, and a
   // publish for every window that ends unless an abort or soft reset drops it.
@@ -136,9 +154,12 @@ module loran_delay4_chk #(
   assert property (p_start_period)
   else $error("loran_delay4: start line not exactly %0d clocks apart", SAMPLE_DIV);
 
-  // Cover points: a publish, and an abort while the interpolation runs.
+  // Cover points: a publish, RESULT_VALID rising with it, and an abort while the
+  // interpolation runs.
   c_publish :
   cover property (@(posedge clk) disable iff (!rst_n) interp_done);
+  c_result_valid_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(result_valid));
   c_abort_after_window :
   cover property (@(posedge clk) disable iff (!rst_n) stop && since_wb_reg < SINCE_LIMIT &&
       !interp_done);

@@ -424,6 +424,106 @@ def ld4_top_regs():
     b.write()
 
 
+def reg_ops(b):
+    """Plan helpers: a read or a write of a register by name, the model gives the outcome."""
+    def read(name):
+        b.op("apb", 0, hex(l4.REG[name]), 0, 0)
+
+    def write(name, data, strb=0xF):
+        b.op("apb", 1, hex(l4.REG[name]), hex(data), hex(strb))
+    return read, write
+
+
+def ld4_top_unlock():
+    """The lock follows STATUS.ARMED from the clock after each command write: a locked write
+    back to back with ARM is refused, back to back with SOFT_RESET (the block still ARMED in
+    meas_ctrl on its setup phase) or with an ABORT that meets the measurement it is accepted."""
+    b = Builder("ld4_top_unlock", 408, sample_div=CORNERS_SAMPLE_DIV)
+    read, write = reg_ops(b)
+    b.extend_to(12)
+    # ARM after reset, every channel enabled: the history is not primed, so the block stays
+    # ARMED. Ten idle clocks, SOFT_RESET, and WINDOW = 7 back to back.
+    b.op("at", 2)
+    write("CTRL", 0xF00 | lm.CTRL_ARM)
+    read("STATUS")
+    b.op("idle", 10)
+    write("CTRL", 0xF00 | lm.CTRL_SOFT_RESET)
+    write("WINDOW", 7)
+    read("WINDOW")
+    read("STATUS")
+    # The other locked registers: refused back to back with ARM, accepted back to back with
+    # SOFT_RESET.
+    b.op("at", 4)
+    for name, value in (("THRESH", 0x30A20), ("HOLDOFF", 9), ("PRETRIG", 33)):
+        write("CTRL", 0xF00 | lm.CTRL_ARM)
+        write(name, value)
+        read(name)
+        b.op("idle", 10)
+        write("CTRL", 0xF00 | lm.CTRL_SOFT_RESET)
+        write(name, value)
+        read(name)
+    # Back to back with ARM refused, with an ABORT that meets the measurement accepted; the
+    # readback refused back to back with SOFT_RESET.
+    b.op("at", 6)
+    write("CTRL", 0xF00 | lm.CTRL_ARM)
+    write("WINDOW", 100)
+    read("WINDOW")
+    b.op("idle", 10)
+    write("CTRL", 0xF00 | lm.CTRL_ABORT)
+    write("WINDOW", 100)
+    read("WINDOW")
+    read("STATUS")
+    write("CTRL", 0xF00 | lm.CTRL_ARM)
+    b.op("idle", 10)
+    write("CTRL", 0xF00 | lm.CTRL_SOFT_RESET)
+    read("CORR_DATA")
+    read("STATUS")
+    b.write()
+
+
+POLL_COUNT = 10  # STATUS reads of a poll: 20 clocks, from before ready to after the publish
+POLL_LEAD = 8  # clocks from the first poll's setup edge before ready (edge phases)
+
+
+def ld4_top_status_poll():
+    """STATUS polled on every clock around a publish: RESULT_VALID rises with the results, so
+    no word shows it with the OUT_OF_RANGE flag of the set before. x0 is +100 on every sample,
+    x1..x3 0 but one sample of +100; WINDOW 1 and a software trigger on sample T give
+    R_p[k] = 100 x_p[T - 146 + k], a single peak where the +100 sample falls: at T, lag +146
+    (OUT_OF_RANGE), at T - 146, lag 0. The measurements alternate the two, polled from an
+    even and then an odd clock, and end by ABORT after the publish (the record still runs)."""
+    b = Builder("ld4_top_status_poll", 409, sample_div=CORNERS_SAMPLE_DIV)
+    read, write = reg_ops(b)
+    length = 1100
+    b.extend_to(length)
+    b.v[:, :] = 0.0
+    b.v[0, :] = 100.0
+    b.config(2, pretrig=0, window=1, ch_en=0, irq_enable=0)
+    # Each window reads x_p over T - 292 .. T: the rounds are spaced so that it holds one
+    # +100 sample only.
+    a0 = lm.PRIME_SAMPLES + 8
+    for lag, parity, spacing in ((146, 0, 300), (0, 0, 160), (146, 1, 300), (0, 1, 0)):
+        b.op("arm", a0, 0)
+        b.op("swtrig")
+        trig = b.trigger_of(a0, a0 + 2)
+        b.v[1:, trig + lag - lm.MAX_LAG] = 100.0
+        b.op("poll", trig, l4.READY - POLL_LEAD + parity, POLL_COUNT)
+        b.op("at", trig + 1)
+        read("STATUS")
+        read("RESULT_LAG")
+        for pair in range(1, l4.NUM_PAIRS + 1):
+            for field in l4.PAIR_FIELDS:
+                read(f"P{pair}_{field}")
+        write("CTRL", lm.CTRL_ABORT)
+        read("STATUS")
+        read("P1_FLAGS")
+        read("CORR_DATA")
+        a0 = trig + spacing
+    if a0 >= length:
+        raise SystemExit("ld4_top_status_poll: the waveform is too short")
+    b.write()
+
+
 def ld4_top_stats():
     b = Builder("ld4_top_stats", 407, sample_div=CORNERS_SAMPLE_DIV, mode="stats")
     for _ in range(8):
@@ -437,7 +537,7 @@ def ld4_top_stats():
 
 
 GENERATORS = (ld4_top_impulse, ld4_top_frac, ld4_top_corners, ld4_top_resets, ld4_top_aborts,
-              ld4_top_regs, ld4_top_stats)
+              ld4_top_regs, ld4_top_stats, ld4_top_unlock, ld4_top_status_poll)
 
 
 def main():

@@ -124,6 +124,7 @@ READY = lm.PEAK_DONE + READY_CLOCK
 HAZARD_CLOCKS = 6  # outcome of a pulse this close to a measurement's end turns on one clock
 REG_PHASE = lm.REG_PHASE
 QUIET_LOW, QUIET_HIGH = lm.SAMPLE_PHASE - 8, PUBLISH + 12  # no timed op in between but abort
+IDLE_MAX = 64  # idle clocks in a register visit: the visit stays clear of the next strobe
 
 REG = dict(lm.REG, LIVE_HI=0x050, CONFIG=0x054)
 PAIR_BASE, PAIR_STRIDE = 0x080, 0x020
@@ -543,6 +544,13 @@ class Model:
             self.at(args[0], REG_PHASE)
             self.reg_phase = True
             self.emit("at", args[0])
+        elif kind == "idle":
+            if not self.reg_phase or not 0 < args[0] <= IDLE_MAX:
+                raise SystemExit("model: idle clocks belong in a register visit, at most "
+                                 f"{IDLE_MAX}")
+            self.emit("idle", args[0])
+        elif kind == "poll":
+            self.poll(*args)
         elif kind == "apb":
             write, addr, data, strb = args
             err, value = self.apb(bool(write), addr, data, strb)
@@ -555,6 +563,30 @@ class Model:
             pass  # read by the spectrum check of the dumped records
         else:
             raise SystemExit(f"model: unknown op {kind}")
+
+    def poll(self, n, phase, count):
+        """STATUS read `count` times back to back from the edge of phase `phase` in period n,
+        the period whose sweep ends the window: the words before and after the publish
+        (RESULT_VALID rises with the results, 2 clocks after ready, section 7), and the new
+        RESULT_LAG, which the bench reads after the first word with RESULT_VALID."""
+        self.check_time(n, phase, timed=True)
+        self.reg_phase = False
+        last = phase + 2 * (count + 1)
+        if not (phase < READY - 2 and last > PUBLISH + 2 and last < self.sample_div):
+            raise SystemExit(f"model: poll of sample {n} from phase {phase} does not span "
+                             "ready and the publish within the period")
+        self.advance(n - 1)
+        meas = self.meas
+        self.step(result_dropped=True)
+        if (meas is None or meas is not self.meas or meas.trig is None or meas.record_done
+                or n != meas.trig + meas.window - 1):
+            raise SystemExit(f"model: no publish in sample {n} with the record still running")
+        before = self.status()
+        self.publish(meas)
+        after = self.status()
+        self.unread = False
+        self.last_time = (n, last)
+        self.emit("poll", n, phase, count, PUBLISH, before, after, self.published[0]["lag"])
 
     def measure(self, case_id, dump, *true_delays):
         """Run to the end of the armed measurement; the bench reads every result, the

@@ -1,6 +1,7 @@
 // Top-level bench of loran_delay4: plays four-channel NumPy waveforms through four serial-ADC
 // models and runs a plan annotated by ld4_model.py: registers, the three pairs' results,
-// correlations and the record read back over APB; output, sweep and publish timing; APB rules.
+// correlations and the record read back over APB; output, sweep and publish timing; APB rules;
+// STATUS polls around a publish.
 `include "loran_delay4_defs.vh"
 
 module tb_loran_delay4 #(
@@ -369,6 +370,7 @@ module tb_loran_delay4 #(
   real error_worst = 0.0;
   int delay_pairs = 0;
   int delay_hits = 0;
+  int plan_accesses = 0;
 
   task automatic check_pairs(input int case_id, input logic [31:0] true_delay[PAIRS]);
     for (int p = 0; p < PAIRS; p++) begin
@@ -497,6 +499,48 @@ module tb_loran_delay4 #(
              , case_id, exp_trig, end_sample, exp_status, CORR_WORDS, RECORD_WORDS);
   endtask
 
+  // STATUS polled back to back around a publish in period n. Each word must be the model's
+  // word before the publish if the read's setup phase ends before the publish edge, its word
+  // after it otherwise; RESULT_VALID never shows with the earlier result's OUT_OF_RANGE. The
+  // first word with RESULT_VALID is followed at once by a RESULT_LAG read of the new result.
+  int poll_words = 0;
+
+  task automatic poll_status(input int n, input int count, input int publish_phase,
+                             input logic [31:0] word_before, input logic [31:0] word_after,
+                             input logic [31:0] exp_lag);
+    bit lag_read;
+    lag_read = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      int setup_phase;
+      logic [31:0] word, want;
+      setup_phase = seg_edges - n * SAMPLE_DIV;  // the edge that ends this read's setup phase
+      reg_read(`L4_REG_STATUS, word);
+      poll_words++;
+      want = setup_phase >= publish_phase ? word_after : word_before;
+      if (word[`L4_STATUS_RESULT_VALID] &&
+          word[`L4_STATUS_OUT_OF_RANGE] !== word_after[`L4_STATUS_OUT_OF_RANGE])
+        fail($sformatf(
+             "STATUS %08h (setup phase %0d): RESULT_VALID with an earlier result's OUT_OF_RANGE",
+             word,
+             setup_phase
+             ));
+      if (word !== want)
+        fail($sformatf(
+             "STATUS %08h (setup phase %0d of sample %0d), expected %08h (publish at %0d)",
+             word,
+             setup_phase,
+             n,
+             want,
+             publish_phase
+             ));
+      if (word[`L4_STATUS_RESULT_VALID] && !lag_read) begin
+        apb_expect(1'b0, `L4_REG_RESULT_LAG, 0, 0, 1'b0, exp_lag, "RESULT_LAG after RESULT_VALID");
+        lag_read = 1'b1;
+      end
+    end
+    if (!lag_read) fail($sformatf("no STATUS word with RESULT_VALID in the poll of sample %0d", n));
+  endtask
+
   // ---- the plan ---------------------------------------------------------------------------
   initial begin
     string plan_path, wave_path, op;
@@ -570,6 +614,14 @@ module tb_loran_delay4 #(
                      ctrl_mode | (32'd1 << (op == "abort" ? `L4_CTRL_ABORT : `L4_CTRL_SOFT_RESET)));
         end
         "at": wait_edge(next_hex(), REG_PHASE);
+        "idle": repeat (next_hex()) tick();
+        "poll": begin
+          // sample, phase, STATUS reads, publish phase, words before and after, RESULT_LAG
+          logic [31:0] fields[7];
+          foreach (fields[i]) fields[i] = next_hex();
+          wait_edge(fields[0], fields[1]);
+          poll_status(fields[0], fields[2], fields[3], fields[4], fields[5], fields[6]);
+        end
         "apb": begin
           logic [31:0] write, addr, wdata, strb, exp_err, exp_data;
           write = next_hex();
@@ -579,6 +631,7 @@ module tb_loran_delay4 #(
           exp_err = next_hex();
           exp_data = next_hex();
           apb_expect(write[0], addr[11:0], wdata, strb[3:0], exp_err[0], exp_data, "plan");
+          plan_accesses++;
           if (write[0] && addr[11:0] == `L4_REG_CTRL && !exp_err[0]) begin
             logic [31:0] lanes;
             lanes = strb_mask(strb[3:0]) & CTRL_MODE_BITS;
@@ -650,8 +703,16 @@ module tb_loran_delay4 #(
       $display("MEASURE %s: interpolated-lag error: RMS %0.4f, worst %0.4f samples, %0d pairs",
                test_name, rms, error_worst, error_pairs);
     end
-    if (cases == 0) fail("no measurement checked");
-    if (fail_count == 0) $display("PASS %0d measurements, %0d pairs", cases, pairs_checked);
+    if (cases == 0 && plan_accesses == 0 && poll_words == 0)
+      fail("no measurement, access or poll checked");
+    if (fail_count == 0)
+      $display(
+          "PASS %0d measurements, %0d pairs, %0d plan accesses, %0d polled STATUS words",
+          cases,
+          pairs_checked,
+          plan_accesses,
+          poll_words
+      );
     else $display("FAIL %0d failures", fail_count);
   endtask
 

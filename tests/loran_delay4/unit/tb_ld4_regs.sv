@@ -1,7 +1,8 @@
 // Unit bench for ld4_regs behind apb_reg_if, with meas_ctrl (reused unchanged) and bench stubs
 // of the datapath: reset values, RW and W1C with PSTRB, every refusal of the register page,
 // STATUS fields and aliases, pair blocks, CORR_INDEX over three pairs and its wrap, fetch wait
-// states, interrupts and the result overrun through each LAG alias.
+// states, interrupts, the result overrun through each LAG alias, and the lock back to back
+// with ARM, ABORT and SOFT_RESET.
 `timescale 1ns / 1ps
 `include "loran_delay4_defs.vh"
 
@@ -1278,6 +1279,54 @@ module tb_ld4_regs;
     rw_write(`L4_REG_IRQ_ENABLE, 32'h0, 4'hF);
   endtask
 
+  // The lock of THRESH, HOLDOFF, PRETRIG and WINDOW follows STATUS.ARMED from the clock after
+  // each command write: refused back to back with ARM; accepted back to back with an ABORT
+  // that meets the measurement and with a SOFT_RESET while armed, on a setup phase on which
+  // meas_ctrl still reports armed. Each write is read back.
+  task automatic case_locks_after_commands();
+    logic [31:0] status;
+    int locked_regs[4] = '{`L4_REG_THRESH, `L4_REG_HOLDOFF, `L4_REG_PRETRIG, `L4_REG_WINDOW};
+    // per register: the value written after ARM and ABORT, then the one after SOFT_RESET
+    logic [31:0] values[4][2] = '{
+        '{32'h0002_0630, `L4_THRESH_RESET},
+        '{32'd5, 32'd0},
+        '{32'd17, 32'd0},
+        '{32'd33, 32'd16}
+    };
+    foreach (locked_regs[i]) begin
+      int addr;
+      addr = locked_regs[i];
+      if (values[i][0] == shadow[addr] || values[i][1] == values[i][0])
+        fail("bench: the locked-register values do not change the register");
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h1);
+      write_reg(12'(addr), values[i][0], 1'b1);
+      expect_reg(12'(addr), shadow[addr], $sformatf(
+                 "0x%03h after a write back to back with ARM", addr));
+      tick(10);
+      if (mc_armed !== 1'b1) fail("bench: meas_ctrl not armed before the ABORT");
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h2);
+      if (mc_armed !== 1'b1) fail("bench: meas_ctrl not armed on the setup phase after ABORT");
+      write_reg(12'(addr), values[i][0]);
+      shadow[addr] = values[i][0];
+      expect_reg(12'(addr), shadow[addr], $sformatf(
+                 "0x%03h after a write back to back with ABORT", addr));
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h1);
+      tick(10);
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h4);
+      if (mc_armed !== 1'b1) fail("bench: meas_ctrl not armed on the setup phase after SOFT_RESET");
+      write_reg(12'(addr), values[i][1]);
+      shadow[addr] = values[i][1];
+      first_kept   = 4'b0000;
+      foreach (published[pair]) published[pair] = '{default: 0};
+      read_status(status);
+      if (status[2] || status[1:0] != `L4_STATE_IDLE)
+        fail($sformatf("STATUS 0x%08h after SOFT_RESET and a locked write", status));
+      expect_reg(12'(addr), shadow[addr], $sformatf(
+                 "0x%03h after a write back to back with SOFT_RESET", addr));
+    end
+    check_config_outputs("after the locked writes around commands");
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin : watchdog
     repeat (WatchdogCycles) @(posedge clk);
@@ -1304,6 +1353,7 @@ module tb_ld4_regs;
     case_interrupts();
     case_auto_rearm();
     case_overrun();
+    case_locks_after_commands();
     // Hard reset after all of it: every register back to its reset value (trig's baselines,
     // which LIVE shows, reset with it).
     rst_n = 1'b0;
