@@ -563,13 +563,17 @@ module apb_regs (
   // ---------------------------------------------------------------------------------------
   // Sticky flags and interrupt status: a cause on the same clock as a write of 1 wins.
   // A result read in the clock a new one arrives returned the old one: that is no overrun.
+  // A publish counts as a new result only when STATUS shows it valid on its clock: one met by
+  // an ABORT, ARM or soft reset taken since its window ended (RESULT_VALID stays 0) is not
+  // unread, sets no overrun and raises no RESULT cause.
+  wire result_new = pk_done & result_shown;
   wire [1:0] adc_err_set = s_valid ? s_err : 2'b00;
   wire [1:0] adc_err_clear = wr_status ? set_bits[`LD_STATUS_ADC1_ERR:`LD_STATUS_ADC0_ERR] : 2'b00;
   wire [1:0] adc_err_next = adc_err_set | (adc_err_reg & ~adc_err_clear);
-  wire overrun_set = pk_done & result_unread_reg & ~rd_result_lag;
+  wire overrun_set = result_new & result_unread_reg & ~rd_result_lag;
   wire overrun_clear = wr_status & set_bits[`LD_STATUS_RESULT_OVERRUN];
   wire result_overrun_next = overrun_set | (result_overrun_reg & ~overrun_clear);
-  wire result_unread_next = soft_reset ? 1'b0 : pk_done ? 1'b1 :
+  wire result_unread_next = soft_reset ? 1'b0 : result_new ? 1'b1 :
       rd_result_lag ? 1'b0 : result_unread_reg;
 
   reg [3:0] irq_cause;
@@ -577,7 +581,7 @@ module apb_regs (
   always @* begin
     irq_cause = 4'd0;
     irq_cause[`LD_IRQ_TRIG] = trig_sample;
-    irq_cause[`LD_IRQ_RESULT] = pk_done;
+    irq_cause[`LD_IRQ_RESULT] = result_new;
     irq_cause[`LD_IRQ_RECORD] = rec_done;
     irq_cause[`LD_IRQ_ADC_ERR] = s_valid & (|s_err);
   end

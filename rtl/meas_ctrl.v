@@ -73,7 +73,9 @@ module meas_ctrl (
   wire        is_acquire = (state_reg == STATE_ACQUIRE);
 
   wire        tagged_trigger = s_valid & s_trig;
-  wire        win_done_any = win_seen_reg | win_done;
+  // The window counts as done on the clock after win_done, so that the measurement ends on
+  // the clock its result is published (see result_valid below), never before it.
+  wire        win_done_any = win_seen_reg | result_publish_reg;
   wire        rec_done_any = rec_seen_reg | rec_done;
 
   // The sample on the arm pulse's own clock is not yet captured by capbuf, so it is not

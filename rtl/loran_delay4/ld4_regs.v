@@ -549,21 +549,24 @@ module ld4_regs #(
   // ---------------------------------------------------------------------------------------
   // Sticky flags and interrupt causes: a cause on the clock of a write of 1 wins. A lag read
   // that completes on the publish clock returned the old set: that set was read, no overrun.
-  // A soft reset on the publish clock clears the new set at once: no overrun either.
+  // A publish counts as a new set only when STATUS shows it valid on its clock: one met by an
+  // ABORT, ARM or soft reset taken since the interpolation ended (RESULT_VALID stays 0, and a
+  // soft reset clears the set at once) is not unread, sets no overrun and raises no RESULT
+  // cause.
   // ---------------------------------------------------------------------------------------
+  wire result_new = res_done & result_shown;
   wire [3:0] adc_err_set = s_valid ? s_err : 4'd0;
   wire [3:0] adc_err_clear = wr_status ? {set_bits[`L4_STATUS_ADC3_ERR],
       set_bits[`L4_STATUS_ADC2_ERR], set_bits[`L4_STATUS_ADC1_ERR],
       set_bits[`L4_STATUS_ADC0_ERR]} : 4'd0;
-  wire overrun_set = res_done & ~soft_reset & result_unread_reg & ~rd_lag;
+  wire overrun_set = result_new & result_unread_reg & ~rd_lag;
   wire overrun_clear = wr_status & set_bits[`L4_STATUS_RESULT_OVERRUN];
 
   reg [IRQ_COUNT-1:0] irq_cause;
   always @* begin
     irq_cause = {IRQ_COUNT{1'b0}};
     irq_cause[`L4_IRQ_TRIG] = trig_sample;
-    // A publish that meets a soft reset is cleared at once: no result, so no RESULT cause.
-    irq_cause[`L4_IRQ_RESULT] = res_done & ~soft_reset;
+    irq_cause[`L4_IRQ_RESULT] = result_new;
     irq_cause[`L4_IRQ_RECORD] = rec_done;
     irq_cause[`L4_IRQ_ADC_ERR] = s_valid & (|s_err);
   end
@@ -580,7 +583,7 @@ module ld4_regs #(
       adc_err_reg        <= adc_err_set | (adc_err_reg & ~adc_err_clear);
       result_overrun_reg <= overrun_set | (result_overrun_reg & ~overrun_clear);
       if (soft_reset) result_unread_reg <= 1'b0;
-      else if (res_done) result_unread_reg <= 1'b1;
+      else if (result_new) result_unread_reg <= 1'b1;
       else if (rd_lag) result_unread_reg <= 1'b0;
       irq_status_reg <= irq_cause | (irq_status_reg & ~irq_clear);
       irq_reg        <= |(irq_status_reg & irq_enable_reg);
