@@ -666,8 +666,10 @@ change only on the clock of ``done`` (or of a soft reset) and hold until the nex
 RESULT_VALID rises, only when the interpolation of the three pairs has finished (the
 results publish 2 clocks after ``ready``, and RESULT_VALID rises on that clock, the clock of
 ``done``, together with them, as it rises with ``peak``'s results in ``loran_delay``).
-ACQUIRE lasts until ``ready`` and ``capbuf``'s ``rec_done`` have both come; an ABORT up to
-then drops the interpolation with the window (6.6), and the register rules that depend on
+ACQUIRE lasts until ``ready`` (counted from the clock after it) and ``capbuf``'s
+``rec_done`` have both come, so with the record complete the measurement ends on the publish
+clock, with RESULT_VALID; an ABORT up to ``ready`` drops the interpolation with the window
+(6.6), one on the clock after it leaves the publish without RESULT_VALID (8.5), and the register rules that depend on
 "armed" cover the interpolation too. ``corr``'s ``win_done`` goes to the checkers only. The
 ``abort`` and ``soft_reset`` pulses go to ``trig``, ``capbuf``, ``corr``, the three ``peak``
 and ``ld4_interp``; ``soft_reset`` also to ``adc_if``.
@@ -762,7 +764,7 @@ STATUS is never refused; only the W1C bits react, and an event on the clock of t
 write wins.
 
 **IRQ_ENABLE, IRQ_STATUS (0x00C, 0x010).** Bit 0 TRIG (trigger fires), 1 RESULT
-(``ld4_interp`` ``done``, unless a soft reset meets it, 8.5), 2 RECORD (record complete),
+(``ld4_interp`` ``done`` that STATUS shows valid, 8.5), 2 RECORD (record complete),
 3 ADC_ERR (a tagged sample with ``err`` on any channel). Sticky, write 1 to clear (a cause on the same clock wins);
 ``irq`` is a registered ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
@@ -834,12 +836,15 @@ Refused accesses have no wait state.
 8.5 Result overrun
 ------------------
 
-A result set is unread from the clock ``ld4_interp`` publishes it until a read of
-RESULT_LAG or of any Pp_LAG completes, or a soft reset. A publish while the previous set is
+A result set is new when ``ld4_interp`` publishes it and STATUS shows RESULT_VALID on that
+clock; it is then unread until a read of RESULT_LAG or of any Pp_LAG completes, or a soft
+reset. A publish while the previous set is
 unread sets STATUS.RESULT_OVERRUN. A read that completes on the publish clock returned the
 old set, counts as its read, and leaves the new one unread (``registers.rst`` section 4).
 A soft reset on the publish clock wins: the new set is cleared at once, is not unread,
-sets no overrun and raises no RESULT interrupt. The soft reset clears the unread state with
+sets no overrun and raises no RESULT interrupt. So does a publish met by an ABORT or ARM
+taken after ``ready`` (STATUS shows RESULT_VALID 0 on its clock): the result registers take
+the set, but it counts for nothing. The soft reset clears the unread state with
 its pulse at ``ld4_interp`` (``spec.rst`` section 9); a set published before that pulse is
 judged against the previous one.
 

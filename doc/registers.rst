@@ -102,7 +102,7 @@ IRQ_ENABLE (0x00C), IRQ_STATUS (0x010)
 bit    cause     set when
 =====  ========  ===============================================================
 0      TRIG      the trigger fires (tagged sample with ``trig``)
-1      RESULT    ``peak`` updates its result (end of a window)
+1      RESULT    ``peak`` publishes a result that STATUS shows valid (section 4)
 2      RECORD    the record completes
 3      ADC_ERR   a tagged sample carries ``err`` on either channel
 =====  ========  ===============================================================
@@ -193,14 +193,18 @@ Refused accesses complete with no wait state. Allowed BUF_DATA and CORR_DATA rea
 4. Result overrun
 =================
 
-A result is *unread* from the clock ``peak`` updates it until RESULT_LAG is read or a soft
-reset. A read returns the values held at the clock of its setup phase: a RESULT_LAG read
+A result is *new* when ``peak`` publishes it and STATUS shows RESULT_VALID on that clock;
+it is then *unread* until RESULT_LAG is read or a soft reset. A read returns the values held at the clock of its setup phase: a RESULT_LAG read
 that completes on the clock ``peak`` updates returns the old result, which counts as read,
 and the new one stays unread. A new
 result while the previous one is unread sets STATUS.RESULT_OVERRUN. The soft reset clears
 the unread state with its pulse at ``peak`` (``spec.rst`` section 9); a result published
-before that pulse, or on its clock, is judged against the previous one. This matters with
-AUTO_REARM, where the next measurement starts as soon as one ends.
+before that pulse is judged against the previous one. A publish that STATUS does not show
+valid, because an ABORT, ARM or soft reset was taken after its window ended (an ABORT write
+completing on the clock the window ends, or one clock later; a soft-reset pulse on the
+publish clock), counts for nothing: the result registers take its values, but it is not
+unread, sets no overrun and raises no RESULT interrupt. This matters with AUTO_REARM, where
+the next measurement starts as soon as one ends.
 
 5. Typical use
 ==============

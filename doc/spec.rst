@@ -482,7 +482,8 @@ The result outputs change only on the clock of ``done`` (3 clocks after ``s_pk_l
 bound is 4), and hold until the next final sweep's ``done``. Soft reset clears them to 0 and
 wins over a ``done`` on the same clock; a sweep whose first lag came before a soft reset
 gives no ``done``. ``done`` comes 2 clocks after ``win_done``, on the clock on which
-``result_valid`` rises (section 9), so it may fall after ``meas_ctrl`` has left ACQUIRE. An
+``result_valid`` rises and, with the record complete, ``meas_ctrl`` shows ACQUIRE left
+(section 9). An
 ABORT pulse drops a sweep still in the pipeline (the correlator's last lag leaves up to 3
 clocks before ``done``) and keeps the published results, so a stopped window never reaches
 the registers.
@@ -526,8 +527,9 @@ IDLE           ARM command                               ARMED (``arm`` pulse)
 ARMED          n_arm >= HOLDOFF, n_arm >= PRETRIG and    WAIT_TRIG
                ``primed``
 WAIT_TRIG      tagged sample with ``trig``               ACQUIRE
-ACQUIRE        ``win_done`` and ``rec_done`` both seen   IDLE, or ARMED with an
-               (in either order)                         ``arm`` pulse if AUTO_REARM
+ACQUIRE        ``win_done`` (from the clock after it)    IDLE, or ARMED with an
+               and ``rec_done`` both seen, in either     ``arm`` pulse if AUTO_REARM
+               order
 any but IDLE   ABORT command                             IDLE (``abort`` pulse)
 any            SOFT_RESET command                        IDLE (``soft_reset`` pulse)
 =============  ========================================  ==========================
@@ -557,7 +559,10 @@ clock after, so the design meets the first bound with 8 clocks to spare.)
 publishes (its ``done`` and the new results), and cleared by the ARM command, ABORT and soft
 reset; one of those taken on the clock of ``win_done`` or the clock between leaves it clear.
 An automatic re-arm keeps it, so the host can read a result while the next measurement
-runs. (Result overrun is flagged by ``apb_regs``, section 10.)
+runs. (Result overrun is flagged by ``apb_regs``, section 10.) The window counts towards
+leaving ACQUIRE from the clock after ``win_done``: a measurement whose record is already
+complete ends on the publish clock, so STATE, RECORD_READY and RESULT_VALID change together;
+on the clock between it is still ACQUIRE (an ARM then is ignored, an ABORT is taken).
 
 A SOFT_RESET command reaches ``adc_if``, ``trig``, ``capbuf``, ``corr`` and ``peak`` as a
 one-clock ``soft_reset`` pulse at most 3 clocks after the APB write completes. The ABORT
@@ -602,7 +607,9 @@ The register map, fields, access types, reset values, error rules, wait states a
 interrupts are in ``registers.rst``. ``apb_regs`` derives RECORD_READY as
 ``rec_valid & !armed`` and OUT_OF_RANGE as ``result_valid & pk_oor`` (``result_valid`` rises
 on the clock of ``pk_done``, when ``pk_oor`` and the results change, so a STATUS word never
-pairs it with an earlier result's flag), counts SAMPLE_COUNT on the tagged stream, latches
+pairs it with an earlier result's flag), takes a ``pk_done`` as a new result (RESULT cause,
+unread, overrun) only when STATUS shows RESULT_VALID on its clock (``registers.rst``
+section 4), counts SAMPLE_COUNT on the tagged stream, latches
 TRIG_TIME and FIRST_CH on the trigger sample, and keeps the sticky bits and interrupt
 status. A readback fetch raises ``buf_rd_req`` or ``corr_rd_req``
 for one clock and completes the APB access when the matching ``*_rd_valid`` arrives (1 to 3
