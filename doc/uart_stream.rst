@@ -879,14 +879,12 @@ idle bit time between DUMP characters at 3 Mbaud   none: largest start-to-start 
                                                    times) over the 4185 gaps of a full DUMP
                                                    (``make run-us_throughput``)
 bit period and baud error per divisor              to be measured by ``make run-us_baud``
-cell area after synthesis (default parameters)     110 794 um2, 6278 cells of which 1135
+cell area after synthesis (default parameters)     120 303 um2, 6800 cells of which 1242
                                                    flops (``make synth BLOCK=uart_stream``)
 worst setup slack, slow corner, 20 ns clock, at    +9.43 ns on the ``s_uart_cts_n`` and
 the floorplan stage (ideal clock, no wires)        ``ev_record`` synchronizer inputs (10 ns
-                                                   input delay); +11.05 ns worst APB input
-                                                   path; +15.51 ns worst register to
-                                                   register path (floorplan stage of the
-                                                   flow after ``make synth BLOCK=uart_stream``)
+                                                   input delay) (floorplan stage of the flow,
+                                                   ``make floorplan BLOCK=uart_stream``)
 slack after placement and routing                  to be measured by ``make pnr BLOCK=uart_stream``
 proof times                                        under 5 s each (``make formal-us_apb_master``,
                                                    ``make formal-us_tx``, ``make formal-us_rx``)
