@@ -1,5 +1,6 @@
 # Layout summary after make pnr: routed nets and router DRC count from the detailed-route
-# metrics, worst setup and hold slack per corner from STA on the extracted parasitics.
+# metrics, worst setup and hold slack per corner from STA on the extracted parasitics, and the
+# worst hold from the inputs, to the outputs and at the macro pins at the fast corner.
 # Run by make pnr-report; fails on a missing result, report or metric.
 package require json
 
@@ -45,6 +46,22 @@ foreach corner $::env(CORNERS) {
   if {$setup < 0 || $hold < 0} {
     set met 0
   }
+}
+# Hold by path group at the fast corner: from the inputs, to the outputs, at the macro pins.
+# A block without SRAM macros has no third group.
+set groups [list inputs [list -from [all_inputs]] outputs [list -to [all_outputs]]]
+set macros [get_cells -hierarchical -quiet *u_macro*]
+if {[llength $macros] > 0} {
+  lappend groups "macro pins" [list -to [get_pins -of_objects $macros -filter "direction == input"]]
+}
+foreach {group selector} $groups {
+  set paths [find_timing_paths {*}$selector -path_delay min -scene fast -group_path_count 1]
+  if {[llength $paths] == 0} {
+    report_fail "no hold path $group"
+  }
+  set path [lindex $paths 0]
+  puts [format "pnr-report: corner fast  worst hold slack %+.3f ns %s (%s)" \
+    [expr {[$path slack] * 1e9}] $group [get_full_name [$path pin]]]
 }
 if {[dict get $route detailedroute__route__drc_errors] != 0} {
   set met 0
