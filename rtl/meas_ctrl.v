@@ -138,16 +138,21 @@ module meas_ctrl (
     else if (count_sample) n_arm_next = n_arm_reg + 16'd1;
   end
 
-  // The done flags start clear at every arm; a done on the trigger clock itself is kept.
+  // The done flags start clear at every arm; a done on the trigger clock itself is kept. A
+  // win_done there counts from the next clock, as one in ACQUIRE does through result_publish,
+  // and carries no result (the measurement was not yet in ACQUIRE).
   always @* begin
     win_seen_next = win_seen_reg;
     rec_seen_next = rec_seen_reg;
     if (state_next == STATE_IDLE || arm_next) begin
       win_seen_next = 1'b0;
       rec_seen_next = 1'b0;
-    end else if (is_acquire || (is_wait_trig && tagged_trigger)) begin
+    end else if (is_acquire) begin
       win_seen_next = win_done_any;
       rec_seen_next = rec_done_any;
+    end else if (is_wait_trig && tagged_trigger) begin
+      win_seen_next = win_done;
+      rec_seen_next = rec_done;
     end
   end
 
