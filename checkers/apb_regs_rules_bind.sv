@@ -1,4 +1,5 @@
 // Binds the register-rule checker to every apb_regs instance.
+`include "loran_delay_defs.vh"
 bind apb_regs apb_regs_rules_chk u_apb_regs_rules_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -27,5 +28,10 @@ bind apb_regs apb_regs_rules_chk u_apb_regs_rules_chk (
     .cfg_window    (cfg_window),
     .buf_index     (buf_rd_index),
     .corr_index    (corr_rd_index),
-    .irq_enable    (irq_enable_reg)
+    .soft_reset    (soft_reset),
+    .pk_done       (pk_done),
+    .irq_enable    (irq_enable_reg),
+    .irq_result    (irq_status_reg[`LD_IRQ_RESULT]),
+    .result_unread (result_unread_reg),
+    .result_overrun(result_overrun_reg)
 );

@@ -1,6 +1,7 @@
 // Register-rule checker of apb_regs: refused accesses (unmapped, unaligned, read-only, locked
 // while armed, bad values, readback not allowed) and no effect of a refused write; every
-// configuration register and command changes only by an accepted write, to the merged value.
+// configuration register and command changes only by an accepted write, to the merged value;
+// a publish is a new result (RESULT cause, unread, overrun) only when STATUS shows it valid.
 `include "loran_delay_defs.vh"
 
 module apb_regs_rules_chk (
@@ -31,8 +32,14 @@ module apb_regs_rules_chk (
     input logic [10:0] cfg_window,
     input logic [10:0] buf_index,
     input logic [ 8:0] corr_index,
-    // internal: the interrupt enable register
-    input logic [ 3:0] irq_enable
+    input logic        soft_reset,
+    input logic        pk_done,
+    // internal: the interrupt enable register, the RESULT bit of the interrupt status, the
+    // unread state of the result and the RESULT_OVERRUN flag
+    input logic [ 3:0] irq_enable,
+    input logic        irq_result,
+    input logic        result_unread,
+    input logic        result_overrun
 );
 
   localparam logic [11:0] LAST_OFFSET = `LD_REG_CORR_DATA;
@@ -132,6 +139,43 @@ module apb_regs_rules_chk (
       rec_valid_setup_reg    <= rec_valid && !(armed && abort_written_reg);
       result_valid_setup_reg <= result_valid && !(armed && abort_written_reg);
       soft_reset_setup_reg   <= soft_reset_written_reg;
+    end
+  end
+
+  // Result events. STATUS shows RESULT_VALID 0 from the clock after an ARM write that the
+  // measurement control takes (nothing armed on that clock), an ABORT write that meets a
+  // running measurement, or a SOFT_RESET write, completes; result_valid is 0 from the clock
+  // after. A publish (pk_done) is a new result only when STATUS shows RESULT_VALID 1 on its
+  // clock: it raises the RESULT cause, makes the result unread and sets RESULT_OVERRUN when
+  // the previous one is unread and not read on that clock. A publish met by a command taken
+  // since its window ended changes none of them. A completed RESULT_LAG read reads the
+  // result, a soft reset clears the unread state, a W1C write clears a flag unless its cause
+  // comes on the same clock.
+  wire result_shown = result_valid && !(arm_written_reg && !armed) &&
+      !(abort_written_reg && armed) && !soft_reset_written_reg;
+  wire result_new = pk_done && result_shown;
+  wire result_lag_read = accepted && !pwrite && paddr == `LD_REG_RESULT_LAG;
+  wire overrun_write = accepted && pwrite && paddr == `LD_REG_STATUS &&
+      set_bits[`LD_STATUS_RESULT_OVERRUN];
+  wire irq_result_write = accepted && pwrite && paddr == `LD_REG_IRQ_STATUS &&
+      set_bits[`LD_IRQ_RESULT];
+  logic events_known_reg;
+  logic unread_model_reg;
+  logic overrun_model_reg;
+  logic irq_result_model_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_known_reg     <= 1'b1;
+      unread_model_reg     <= 1'b0;
+      overrun_model_reg    <= 1'b0;
+      irq_result_model_reg <= 1'b0;
+    end else begin
+      unread_model_reg <= soft_reset ? 1'b0 : result_new ? 1'b1 : result_lag_read ? 1'b0 :
+          unread_model_reg;
+      overrun_model_reg <= (result_new && unread_model_reg && !result_lag_read) ||
+          (overrun_model_reg && !overrun_write);
+      irq_result_model_reg <= result_new || (irq_result_model_reg && !irq_result_write);
     end
   end
 
@@ -293,8 +337,32 @@ module apb_regs_rules_chk (
         command_reg
     );
 
+  // Result events against the register map's rules: the RESULT cause of IRQ_STATUS, the
+  // unread state and RESULT_OVERRUN.
+  property p_result_irq;
+    @(posedge clk) disable iff (!rst_n) events_known_reg |-> irq_result == irq_result_model_reg;
+  endproperty
+  a_result_irq :
+  assert property (p_result_irq)
+  else $error("apb_regs: IRQ_STATUS.RESULT %b, expected %b", irq_result, irq_result_model_reg);
+
+  property p_result_unread;
+    @(posedge clk) disable iff (!rst_n) events_known_reg |-> result_unread == unread_model_reg;
+  endproperty
+  a_result_unread :
+  assert property (p_result_unread)
+  else $error("apb_regs: result unread %b, expected %b", result_unread, unread_model_reg);
+
+  property p_result_overrun;
+    @(posedge clk) disable iff (!rst_n) events_known_reg |-> result_overrun == overrun_model_reg;
+  endproperty
+  a_result_overrun :
+  assert property (p_result_overrun)
+  else $error("apb_regs: RESULT_OVERRUN %b, expected %b", result_overrun, overrun_model_reg);
+
   // Cover points: each refusal, a locked write back to back after ARM, after an ABORT and
-  // after a SOFT_RESET that meet a measurement, a partial-lane write.
+  // after a SOFT_RESET that meet a measurement, a partial-lane write; a publish that is a
+  // new result over an unread one, and one that STATUS does not show valid.
   c_locked_after_arm :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && pslverr && !armed);
@@ -315,5 +383,9 @@ module apb_regs_rules_chk (
   c_partial_write :
   cover property (@(posedge clk) disable iff (!rst_n) accepted && pwrite && pstrb != 4'hF &&
       pstrb != 4'h0);
+  c_result_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) result_new && unread_model_reg);
+  c_publish_not_shown :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_done && !result_shown);
 
 endmodule

@@ -21,6 +21,7 @@ bind loran_delay loran_delay_chk #(
     .win_done    (win_done),
     .capturing   (capturing),
     .rec_done    (rec_done),
+    .rec_valid   (rec_valid),
     .pk_done     (pk_done),
     .result_valid(result_valid)
 );

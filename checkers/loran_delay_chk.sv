@@ -1,6 +1,6 @@
 // Cross-unit checker of loran_delay: the tagged stream against the ADC strobe, the
 // measurement state against the trigger, correlator, capture record and peak finder, and
-// RESULT_VALID against the results it announces.
+// RESULT_VALID and the end of a measurement against the results they announce.
 `include "loran_delay_defs.vh"
 
 module loran_delay_chk #(
@@ -30,6 +30,7 @@ module loran_delay_chk #(
     input logic       win_done,
     input logic       capturing,
     input logic       rec_done,
+    input logic       rec_valid,
     input logic       pk_done,
     input logic       result_valid
 );
@@ -47,21 +48,31 @@ module loran_delay_chk #(
   wire  stop = meas_abort || soft_reset;
   wire  tagged_trigger = tag_valid && tag_trig;
 
-  // The two halves of an acquisition, as seen in ACQUIRE since it was entered.
+  // The two halves of an acquisition, as seen in ACQUIRE since it was entered, and the peak's
+  // publish of its result.
   logic win_seen_reg;
   logic rec_seen_reg;
+  logic pk_seen_reg;
+  logic acquire_prev_reg;
 
   always_ff @(posedge clk) begin
+    acquire_prev_reg <= rst_n && meas_state == ACQUIRE;
     if (!rst_n || meas_state != ACQUIRE) begin
       win_seen_reg <= 1'b0;
       rec_seen_reg <= 1'b0;
+      pk_seen_reg  <= 1'b0;
     end else begin
       if (win_done) win_seen_reg <= 1'b1;
       if (rec_done) rec_seen_reg <= 1'b1;
+      if (pk_done) pk_seen_reg <= 1'b1;
     end
   end
 
-  wire  both_seen = (win_seen_reg || win_done) && (rec_seen_reg || rec_done);
+  // The window counts towards the end from the clock after win_done (the clock its result is
+  // published), the record from the clock of rec_done.
+  wire  both_seen = win_seen_reg && (rec_seen_reg || rec_done);
+  // ACQUIRE left by its window and record, not by an abort or soft reset.
+  wire  acquire_completed = acquire_prev_reg && meas_state != ACQUIRE && !stop;
   logic both_seen_prev_reg;
   always_ff @(posedge clk) both_seen_prev_reg <= both_seen;
   // A disjunction after a multi-clock antecedent is not evaluated by the simulator, so the
@@ -209,7 +220,8 @@ module loran_delay_chk #(
   assert property (p_rec_done_in_acquire)
   else $error("loran_delay: record completed with the measurement in state %0d", meas_state);
 
-  // ACQUIRE ends by abort, soft reset, or once both the window and the record are done.
+  // ACQUIRE ends by abort, soft reset, or once both the window and the record are done, on
+  // the clock after both count.
   property p_acquire_end;
     @(posedge clk) disable iff (!rst_n) meas_state == ACQUIRE ##1 meas_state != ACQUIRE |->
       acquire_may_end;
@@ -226,13 +238,40 @@ module loran_delay_chk #(
   assert property (p_acquire_ends_when_done)
   else $error("loran_delay: ACQUIRE kept after both win_done and rec_done");
 
+  // A measurement ends by its window no earlier than the clock peak publishes the result,
+  // and the status changes with it: from the first clock out of ACQUIRE RESULT_VALID is 1 and
+  // the record is ready (rec_valid; STATUS.RECORD_READY once nothing is armed), so no STATUS
+  // word shows the end with the previous result or no result.
+  property p_end_after_publish;
+    @(posedge clk) disable iff (!rst_n) acquire_completed |-> pk_done || pk_seen_reg;
+  endproperty
+  a_end_after_publish :
+  assert property (p_end_after_publish)
+  else $error("loran_delay: ACQUIRE ended before the peak published its result");
+
+  property p_end_result_valid;
+    @(posedge clk) disable iff (!rst_n) acquire_completed |-> result_valid;
+  endproperty
+  a_end_result_valid :
+  assert property (p_end_result_valid)
+  else $error("loran_delay: ACQUIRE ended with RESULT_VALID 0");
+
+  property p_end_record_ready;
+    @(posedge clk) disable iff (!rst_n) acquire_completed && meas_state == IDLE |-> rec_valid;
+  endproperty
+  a_end_record_ready :
+  assert property (p_end_record_ready)
+  else $error("loran_delay: ACQUIRE ended to IDLE with no complete record");
+
   // Cover points: a window that ends before its record, one that ends after it, a trigger
-  // tag dropped by an abort on its own clock.
+  // tag dropped by an abort on its own clock, a measurement that ends on its publish clock.
   c_window_first :
   cover property (@(posedge clk) disable iff (!rst_n) win_done && !rec_seen_reg);
   c_record_first :
   cover property (@(posedge clk) disable iff (!rst_n) rec_done && !win_seen_reg);
   c_trig_on_stop :
   cover property (@(posedge clk) disable iff (!rst_n) tagged_trigger && stop);
+  c_end_on_publish :
+  cover property (@(posedge clk) disable iff (!rst_n) acquire_completed && pk_done);
 
 endmodule

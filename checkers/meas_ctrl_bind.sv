@@ -12,6 +12,7 @@ bind meas_ctrl meas_ctrl_chk u_meas_ctrl_chk (
     .s_trig        (s_trig),
     .primed        (primed),
     .win_done      (win_done),
+    .rec_done      (rec_done),
     .n_arm         (n_arm_reg),
     .soft_reset    (soft_reset),
     .arm           (arm),

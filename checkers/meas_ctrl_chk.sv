@@ -1,6 +1,7 @@
 // Bound checker of meas_ctrl: legal states and transitions of the state table, each with its
-// cause, the trigger enable against a sample count since the arm, the armed flag against the
-// pulses that start and end a measurement, and one-clock datapath pulses.
+// cause, the end of ACQUIRE against its window and record, the trigger enable against a sample
+// count since the arm, the armed flag against the pulses that start and end a measurement, and
+// one-clock datapath pulses.
 `include "loran_delay_defs.vh"
 
 module meas_ctrl_chk (
@@ -16,6 +17,7 @@ module meas_ctrl_chk (
     input logic        s_trig,
     input logic        primed,
     input logic        win_done,
+    input logic        rec_done,
     input logic [15:0] n_arm,
     input logic        soft_reset,
     input logic        arm,
@@ -257,6 +259,73 @@ module meas_ctrl_chk (
   assert property (p_meas_done_pulse)
   else $error("meas_ctrl: meas_done longer than one clock or not from ACQUIRE");
 
+  // The two halves of an acquisition, each remembered until the measurement ends. The window
+  // counts as done from the clock after its win_done (in ACQUIRE, the clock its result is
+  // published), the record from the clock of rec_done, each from the trigger clock on. With
+  // both counted ACQUIRE ends on the next clock, to IDLE or re-armed, with a meas_done pulse;
+  // before that it ends only by ABORT or soft reset.
+  wire  stop_taken = cmd_soft_reset || (cmd_abort && state != IDLE);
+  logic window_publish_reg;
+  logic window_seen_reg;
+  logic record_seen_reg;
+  wire  window_counted = window_seen_reg || window_publish_reg;
+  wire  record_counted = record_seen_reg || rec_done;
+  wire  finish_due = state == ACQUIRE && window_counted && record_counted && !stop_taken;
+  wire  acquire_held = state == ACQUIRE && !finish_due && !stop_taken;
+  wire  trigger_taken = state == WAIT_TRIG && s_valid && s_trig;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_publish_reg <= 1'b0;
+      window_seen_reg    <= 1'b0;
+      record_seen_reg    <= 1'b0;
+    end else begin
+      window_publish_reg <= win_done && (state == ACQUIRE || trigger_taken) && !stop_taken;
+      if (acquire_held) begin
+        window_seen_reg <= window_counted;
+        record_seen_reg <= record_counted;
+      end else if (trigger_taken && !stop_taken) begin
+        window_seen_reg <= 1'b0;
+        record_seen_reg <= rec_done;
+      end else begin
+        window_seen_reg <= 1'b0;
+        record_seen_reg <= 1'b0;
+      end
+    end
+  end
+
+  property p_finish_idle;
+    @(posedge clk) disable iff (!rst_n) finish_due && !cfg_auto_rearm |=> state == IDLE && meas_done;
+  endproperty
+  a_finish_idle :
+  assert property (p_finish_idle)
+  else $error("meas_ctrl: window and record counted, but no end to IDLE with meas_done");
+
+  property p_finish_rearm;
+    @(posedge clk) disable iff (!rst_n) finish_due && cfg_auto_rearm |=>
+      state == ARMED && arm && meas_done;
+  endproperty
+  a_finish_rearm :
+  assert property (p_finish_rearm)
+  else $error("meas_ctrl: window and record counted, but no automatic re-arm with meas_done");
+
+  property p_acquire_held;
+    @(posedge clk) disable iff (!rst_n) acquire_held |=> state == ACQUIRE;
+  endproperty
+  a_acquire_held :
+  assert property (p_acquire_held)
+  else
+    $error("meas_ctrl: ACQUIRE left before its window (from the clock after win_done) and record");
+
+  property p_meas_done_cause;
+    @(posedge clk) disable iff (!rst_n) meas_done |-> $past(
+        finish_due
+    );
+  endproperty
+  a_meas_done_cause :
+  assert property (p_meas_done_cause)
+  else $error("meas_ctrl: meas_done without its window and record counted");
+
   // result_valid rises on the clock the results are published, two clocks after a win_done
   // in ACQUIRE, unless a soft reset, an ABORT that meets a measurement or an accepted ARM is
   // taken on the clock of win_done or on the clock between.
@@ -284,7 +353,8 @@ module meas_ctrl_chk (
   else $error("meas_ctrl: result_valid not set two clocks after win_done in ACQUIRE");
 
   // Cover points: every transition of the table, including the re-arm and each abort; a
-  // result set, and one cleared on the clock between win_done and its publish.
+  // result set, and one cleared on the clock between win_done and its publish; an end on the
+  // publish clock (record first) and one on the clock after rec_done (window first).
   c_arm :
   cover property (@(posedge clk) disable iff (!rst_n) state == IDLE ##1 state == ARMED);
   c_enable :
@@ -308,5 +378,10 @@ module meas_ctrl_chk (
   cover property (@(posedge clk) disable iff (!rst_n) window_result ##2 result_valid);
   c_result_cleared :
   cover property (@(posedge clk) disable iff (!rst_n) window_result ##1 result_cleared);
+  c_end_on_publish :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      finish_due && window_publish_reg && record_seen_reg);
+  c_end_after_record :
+  cover property (@(posedge clk) disable iff (!rst_n) finish_due && window_seen_reg && rec_done);
 
 endmodule

@@ -2,7 +2,9 @@
 // clocks are assumed; the slave's handshake is asserted (PSLVERR only with PREADY in an
 // access phase, at most 3 wait states, PRDATA 0 on an error or a write), and a refused
 // write has no effect (WINDOW, PRETRIG, HOLDOFF, THRESH, CTRL fields unchanged, no command);
-// a WINDOW write is refused while armed and taken back to back with a SOFT_RESET write.
+// a WINDOW write is refused while armed and taken back to back with a SOFT_RESET write; a
+// publish raises the RESULT cause, makes the result unread and sets RESULT_OVERRUN only when
+// STATUS shows RESULT_VALID 1 on its clock.
 `include "loran_delay_defs.vh"
 
 module apb_regs_formal (
@@ -210,9 +212,24 @@ module apb_regs_formal (
   reg cmd_soft_reset_prev_reg;
   always @(posedge clk) cmd_soft_reset_prev_reg <= rst_n && cmd_soft_reset;
 
+  // meas_ctrl takes an ARM command in IDLE and an ABORT while armed on the clock of the
+  // command, and any soft reset: from the next clock it is armed, or idle, with result_valid
+  // 0.
+  reg cmd_arm_prev_reg;
+  reg cmd_abort_prev_reg;
+  reg armed_prev_reg;
+
+  always @(posedge clk) begin
+    cmd_arm_prev_reg   <= rst_n && cmd_arm;
+    cmd_abort_prev_reg <= rst_n && cmd_abort;
+    armed_prev_reg     <= armed;
+  end
+
   always @* begin
     if (!init_reg) assume (soft_reset == cmd_soft_reset_prev_reg);
-    if (cmd_soft_reset_prev_reg) assume (!armed);
+    if (cmd_soft_reset_prev_reg) assume (!armed && !result_valid);
+    if (cmd_arm_prev_reg && !armed_prev_reg) assume (armed && !result_valid);
+    if (cmd_abort_prev_reg && armed_prev_reg) assume (!armed && !result_valid);
   end
 
   always @* begin
@@ -269,9 +286,63 @@ module apb_regs_formal (
     ctrl_prev_reg    <= ctrl_now;
   end
 
-  wire good_write_prev = done_prev_reg && done_ok_prev_reg && done_write_prev_reg;
-  wire unmapped = (paddr[1:0] != 2'b00) || (paddr > `LD_REG_CORR_DATA);
-  wire window_legal = (window_merged_reg != 32'd0) && (window_merged_reg <= `LD_WINDOW_MAX);
+  wire        good_write_prev = done_prev_reg && done_ok_prev_reg && done_write_prev_reg;
+  wire        unmapped = (paddr[1:0] != 2'b00) || (paddr > `LD_REG_CORR_DATA);
+  wire        window_legal = (window_merged_reg != 32'd0) && (window_merged_reg <= `LD_WINDOW_MAX);
+
+  // Result events. STATUS shows RESULT_VALID 0 from the clock after an ARM write that
+  // meas_ctrl takes, an ABORT write that meets a running measurement, or a SOFT_RESET write,
+  // completes. A publish is a new result only when STATUS shows RESULT_VALID 1 on its clock:
+  // it raises the RESULT cause, makes the result unread, and sets RESULT_OVERRUN when the
+  // previous one is unread and not read on that clock. A completed RESULT_LAG read reads the
+  // result, a soft reset clears the unread state, a W1C write clears a flag unless its cause
+  // comes on its clock.
+  wire [31:0] set_bits = pwdata & lane_mask;
+  wire        accepted = complete && !pslverr;
+  wire        ctrl_done = accepted && pwrite && paddr == `LD_REG_CTRL;
+  reg         arm_written_reg;
+  reg         abort_written_reg;
+  reg         soft_reset_written_reg;
+
+  always @(posedge clk) begin
+    arm_written_reg <= rst_n && ctrl_done && set_bits[`LD_CTRL_ARM] &&
+        !set_bits[`LD_CTRL_ABORT] && !set_bits[`LD_CTRL_SOFT_RESET];
+    abort_written_reg <= rst_n && ctrl_done && set_bits[`LD_CTRL_ABORT] &&
+        !set_bits[`LD_CTRL_SOFT_RESET];
+    soft_reset_written_reg <= rst_n && ctrl_done && set_bits[`LD_CTRL_SOFT_RESET];
+  end
+
+  wire result_shown = result_valid && !(arm_written_reg && !armed) &&
+      !(abort_written_reg && armed) && !soft_reset_written_reg;
+  wire result_new = pk_done && result_shown;
+  wire result_lag_read = accepted && !pwrite && paddr == `LD_REG_RESULT_LAG;
+  wire overrun_write = accepted && pwrite && paddr == `LD_REG_STATUS &&
+      set_bits[`LD_STATUS_RESULT_OVERRUN];
+  wire irq_result_write = accepted && pwrite && paddr == `LD_REG_IRQ_STATUS &&
+      set_bits[`LD_IRQ_RESULT];
+  reg unread_reg;
+  reg overrun_reg;
+  reg irq_result_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unread_reg     <= 1'b0;
+      overrun_reg    <= 1'b0;
+      irq_result_reg <= 1'b0;
+    end else begin
+      unread_reg <= soft_reset ? 1'b0 : result_new ? 1'b1 : result_lag_read ? 1'b0 : unread_reg;
+      overrun_reg <= (result_new && unread_reg && !result_lag_read) ||
+          (overrun_reg && !overrun_write);
+      irq_result_reg <= result_new || (irq_result_reg && !irq_result_write);
+    end
+  end
+
+  a_result_irq :
+  assert property (@(posedge clk) init_reg || dut.irq_status_reg[`LD_IRQ_RESULT] == irq_result_reg);
+  a_result_unread :
+  assert property (@(posedge clk) init_reg || dut.result_unread_reg == unread_reg);
+  a_result_overrun :
+  assert property (@(posedge clk) init_reg || dut.result_overrun_reg == overrun_reg);
 
   // A WINDOW write back to back with a SOFT_RESET write (its setup phase on the clock after
   // the SOFT_RESET write completes) meets nothing armed: a legal value is taken.
@@ -337,6 +408,11 @@ module apb_regs_formal (
       l_prdata : assert (prdata == 32'd0 || (in_transfer && !pwrite && dut.accept_reg));
       l_soft_reset_pending :
       assert (dut.soft_reset_pending_reg == (cmd_soft_reset || cmd_soft_reset_prev_reg));
+      l_arm_pending :
+      assert (dut.arm_pending_reg == (cmd_arm || (cmd_arm_prev_reg && !armed_prev_reg)));
+      l_commands :
+      assert ({cmd_arm, cmd_abort, cmd_soft_reset} ==
+              {arm_written_reg, abort_written_reg, soft_reset_written_reg});
     end
   end
 

@@ -1,6 +1,7 @@
 # meas_ctrl: the samples-since-ARM count saturates at 65535, the trigger is enabled
-# exactly when HOLDOFF, PRETRIG and priming are met, and RESULT_VALID rises exactly two
-# clocks after win_done in ACQUIRE unless a command clears it.
+# exactly when HOLDOFF, PRETRIG and priming are met, RESULT_VALID rises exactly two
+# clocks after win_done in ACQUIRE unless a command clears it, and ACQUIRE ends exactly on the
+# clock after its window (counted from the clock after win_done) and its record are done.
 [options]
 mode prove
 depth 4

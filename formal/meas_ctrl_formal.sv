@@ -3,7 +3,9 @@
 // moves to WAIT_TRIG exactly when that count has reached HOLDOFF and PRETRIG with the history
 // primed: never before, and on the next clock once met. result_valid rises exactly two clocks
 // after a win_done in ACQUIRE with no soft reset, ABORT or ARM taken on those two clocks.
-// Commands and the stream are free.
+// ACQUIRE ends, with meas_done, exactly on the clock after both halves are counted: the window
+// from the clock after its win_done, the record from its rec_done. Commands and the stream
+// are free, but win_done never comes with a tagged sample.
 `include "loran_delay_defs.vh"
 
 module meas_ctrl_formal (
@@ -68,6 +70,10 @@ module meas_ctrl_formal (
   reg init_reg = 1'b1;
   always @(posedge clk) init_reg <= 1'b0;
   always @* if (init_reg) assume (!rst_n);
+  // Environment: corr's win_done comes 300 clocks after the strobe of a tagged sample, and
+  // the stream from trig keeps its samples at least 400 clocks apart, so win_done never shares
+  // a clock with a tagged sample (the trigger clock's win_done is left to the unit bench).
+  always @* assume (!(win_done && s_valid));
 
   // The specification's count: tagged samples after the clock of the arm pulse, saturating at
   // 65535. On the arm pulse's clock it is 0 (that clock's sample is not counted).
@@ -116,6 +122,49 @@ module meas_ctrl_formal (
     prev2_valid_reg         <= past_valid_reg;
   end
 
+  // The window counts as done from the clock after its win_done, the record from the clock of
+  // rec_done, each from the trigger clock on; both are remembered until the measurement ends.
+  // With both counted and no ABORT or soft reset taken, ACQUIRE ends.
+  wire stop_taken = cmd_soft_reset || (cmd_abort && state != STATE_IDLE);
+  reg  window_publish_reg;
+  reg  window_seen_reg;
+  reg  record_seen_reg;
+  wire window_counted = window_seen_reg || window_publish_reg;
+  wire record_counted = record_seen_reg || rec_done;
+  wire finish_due = (state == STATE_ACQUIRE) && window_counted && record_counted && !stop_taken;
+  wire acquire_held = (state == STATE_ACQUIRE) && !finish_due && !stop_taken;
+  wire trigger_taken = (state == STATE_WAIT_TRIG) && s_valid && s_trig;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_publish_reg <= 1'b0;
+      window_seen_reg    <= 1'b0;
+      record_seen_reg    <= 1'b0;
+    end else begin
+      window_publish_reg <= win_done && ((state == STATE_ACQUIRE) || trigger_taken) && !stop_taken;
+      if (acquire_held) begin
+        window_seen_reg <= window_counted;
+        record_seen_reg <= record_counted;
+      end else if (trigger_taken && !stop_taken) begin
+        window_seen_reg <= 1'b0;
+        record_seen_reg <= rec_done;
+      end else begin
+        window_seen_reg <= 1'b0;
+        record_seen_reg <= 1'b0;
+      end
+    end
+  end
+
+  reg prev_finish_due_reg;
+  reg prev_auto_rearm_reg;
+  reg prev_acquire_held_reg;
+
+  always @(posedge clk) begin
+    prev_finish_due_reg   <= rst_n && finish_due;
+    prev_auto_rearm_reg   <= cfg_auto_rearm;
+    prev_acquire_held_reg <= rst_n && acquire_held;
+  end
+
   // The edge between the previous clock and this one sampled rst_n high.
   wire step = past_valid_reg;
   wire armed_to_wait = (past_state_reg == STATE_ARMED) && (state == STATE_WAIT_TRIG);
@@ -130,8 +179,26 @@ module meas_ctrl_formal (
   assert property (@(posedge clk) init_reg || !(step && prev2_window_result_reg &&
                    prev_kept_reg) || result_valid);
 
+  // ACQUIRE ends on the clock after both halves are counted, never before (unless ABORT or
+  // soft reset), with a meas_done pulse that has no other cause.
+  a_finish_idle :
+  assert property (@(posedge clk) init_reg || !(step && prev_finish_due_reg &&
+                   !prev_auto_rearm_reg) || (state == STATE_IDLE && meas_done));
+  a_finish_rearm :
+  assert property (@(posedge clk) init_reg || !(step && prev_finish_due_reg &&
+                   prev_auto_rearm_reg) || (state == STATE_ARMED && arm && meas_done));
+  a_acquire_held :
+  assert property (@(posedge clk) init_reg || !(step && prev_acquire_held_reg) ||
+                   state == STATE_ACQUIRE);
+  a_meas_done_cause :
+  assert property (@(posedge clk) init_reg || !(step && meas_done) || prev_finish_due_reg);
+
   always @* begin
     if (!init_reg) begin
+      // Lemmas: the unit's completion flags against the harness's.
+      l_window_publish : assert (dut.result_publish_reg == window_publish_reg);
+      l_window_seen : assert (dut.win_seen_reg == window_seen_reg);
+      l_record_seen : assert (dut.rec_seen_reg == record_seen_reg);
       // While ARMED the unit's count is the specification's saturating count.
       a_count : assert (state != STATE_ARMED || dut.n_arm_reg == since_arm);
       a_arm_armed : assert (!arm || state == STATE_ARMED);

@@ -519,8 +519,11 @@ def top_aborts():
             aborted(b.free_at, b.free_at, phase, 4)
         b.impulse_case(delay=delay, pretrig=700, window=512)
     # ABORT on each clock around the end of the last sweep: win_done on clock 300 of it, the
-    # peak's done 2 clocks later. Up to that done the window is dropped whole, after it the
-    # result is published and only RESULT_VALID goes. A measurement follows each half.
+    # peak's done 2 clocks later. An abort pulse before that done drops the window whole; one
+    # on it or later lets the result be published. Written to complete on the win_done clock
+    # or the clock after, the ABORT shows in STATUS by the publish clock, so the publish is no
+    # new result (no RESULT cause); later, only RESULT_VALID goes. A measurement follows each
+    # half.
     last_drop = lm.PEAK_DONE - 1 - lm.ABORT_REACH
     for phases, delay in ((range(last_drop - 8, last_drop + 1), 88),
                           (range(last_drop + 1, last_drop + 10), -3)):
@@ -549,8 +552,8 @@ def top_aborts():
             assert irq_status & IRQ_RESULT_RECORD == 0
         else:
             assert status & 0x8
-            published = bool(irq_status & lm.IRQ_RESULT)
-            assert published == (phase + lm.ABORT_REACH >= lm.PEAK_DONE), (phase, irq_status)
+            counted = bool(irq_status & lm.IRQ_RESULT)
+            assert counted == (phase >= lm.PEAK_DONE), (phase, irq_status)
     write_test(b)
 
 
@@ -620,6 +623,167 @@ def top_result_publish():
         assert bool(after & lm.STATUS_OUT_OF_RANGE) == (lag == lm.MAX_LAG), poll
         assert after & lm.STATUS_RESULT_VALID and not before & lm.STATUS_RESULT_VALID, poll
         assert after & lm.STATUS_STATE == lm.STATE_ACQUIRE, poll
+    write_test(b)
+
+
+def flat_impulse_plan(b, length):
+    """x0 at +100 throughout and x1 at 0, for results placed by one x1 sample each."""
+    b.put(0, 0, np.full(length, 100.0))
+    b.put(1, 0, np.zeros(length))
+
+
+def software_measurement(b, n_arm, trig):
+    """ARM at phase 0 of n_arm, SW_TRIG after sample trig - 1: trig is the trigger sample."""
+    if n_arm is not None:
+        b.op("arm", n_arm, 0)
+    b.op("at", trig - 1)
+    b.op("swtrig")
+
+
+def end_cases(b, cases, pretrig, window, first_arm, rearm):
+    """Measurements whose record completes before the window: each triggered by software on
+    the sample after its first enabled one, its result at lag +146 or 0 by one x1 sample,
+    STATUS polled back to back across its end from the poll phase + offset. Under AUTO_REARM
+    (rearm) only the first is armed by a command, each next one by the re-arm."""
+    reg = lm.REG
+    poll_phase = lm.PEAK_DONE - 14  # 12 clocks before win_done
+    a0 = first_arm
+    ends = []
+    for index, (lag, offset) in enumerate(cases):
+        trig = a0 + pretrig + 1
+        last = trig + window - 1
+        # R[k] = 100 x the x1 samples at m + k, m over the window: one at the window's last
+        # sample gives k = +146 alone; one at T - 146 gives every k from 1 - W to 0, and the
+        # tie goes to k = 0.
+        b.v1[last if lag == lm.MAX_LAG else trig - lm.MAX_LAG] = 100.0
+        software_measurement(b, a0 if index == 0 or not rearm else None, trig)
+        b.op("endpoll", last, poll_phase + offset, 16)
+        b.op("apb", 0, hex(reg["STATUS"]), 0, 0)
+        ends.append((lag, last))
+        a0 = last + 1 if rearm else last + 3
+    return ends
+
+
+def check_end_polls(model, cases, rearm):
+    polls = [line.split() for line in model.out if line.startswith("endpoll ")]
+    assert len(polls) == len(cases), polls
+    for (lag, _), poll in zip(cases, polls):
+        before, after, got_lag = (int(v, 16) for v in poll[4:7])
+        assert got_lag & 0x1FF == lag & 0x1FF, poll
+        assert before & lm.STATUS_STATE == lm.STATE_ACQUIRE, poll
+        assert after & lm.STATUS_RESULT_VALID, poll
+        assert bool(after & lm.STATUS_OUT_OF_RANGE) == (lag == lm.MAX_LAG), poll
+        if rearm:
+            assert after & lm.STATUS_STATE == lm.STATE_ARMED, poll
+            assert not after & lm.STATUS_RECORD_READY, poll
+        else:
+            assert after & lm.STATUS_STATE == lm.STATE_IDLE, poll
+            assert after & lm.STATUS_RECORD_READY, poll
+            assert not before & lm.STATUS_RESULT_VALID, poll
+
+
+def top_end_publish():
+    """Two measurements whose record completes before the window (PRETRIG 1990, WINDOW 60),
+    STATUS polled back to back across each end, from an even and from an odd clock: the first
+    word that shows the end (IDLE, RECORD_READY) shows RESULT_VALID and the new result's
+    OUT_OF_RANGE (lag +146, then lag 0)."""
+    b = Builder("top_end_publish", 1001)
+    pretrig, window = 1990, 60
+    cases = ((lm.MAX_LAG, 0), (0, 1))
+    length = 2 * (pretrig + window + 8) + 20
+    flat_impulse_plan(b, length)
+    b.config(0, holdoff=0, pretrig=pretrig, window=window, ch_en=0, irq_enable=0)
+    end_cases(b, cases, pretrig, window, first_arm=1, rearm=False)
+    check_end_polls(b.run_model(), cases, rearm=False)
+    write_test(b)
+
+
+def top_end_rearm():
+    """The same under AUTO_REARM: three measurements in a row, results alternately at +146 and
+    0; each end polled (the second from an even, the third from an odd clock, each with the
+    previous result and its opposite OUT_OF_RANGE held): the first word that shows the end
+    (ARMED again) shows the new OUT_OF_RANGE. An ABORT stops the fourth."""
+    b = Builder("top_end_rearm", 1002)
+    pretrig, window = 1990, 60
+    cases = ((lm.MAX_LAG, 0), (0, 0), (lm.MAX_LAG, 1))
+    length = 3 * (pretrig + window + 8) + 20
+    flat_impulse_plan(b, length)
+    b.config(0, holdoff=0, pretrig=pretrig, window=window, ch_en=0, irq_enable=0)
+    b.op("apb", 1, hex(lm.REG["CTRL"]), hex(lm.CTRL_AUTO_REARM), hex(0xF))
+    ends = end_cases(b, cases, pretrig, window, first_arm=1, rearm=True)
+    b.op("abort", ends[-1][1] + 2, lm.REG_PHASE)
+    model = b.run_model()
+    check_end_polls(model, cases, rearm=True)
+    polls = [line.split() for line in model.out if line.startswith("endpoll ")]
+    for poll in polls[1:]:
+        before, after = int(poll[4], 16), int(poll[5], 16)
+        assert before & lm.STATUS_RESULT_VALID, poll
+        assert (before ^ after) & lm.STATUS_OUT_OF_RANGE, poll
+    write_test(b)
+
+
+def top_publish_met():
+    """A publish met by a command taken since its window ended, the record still running:
+    ABORT writes completing on the win_done clock and on the clock after, with the previous
+    result unread and with it read, and SOFT_RESET writes completing on those clocks (from
+    the first the soft-reset pulse lands on the publish clock). None is a new result: no
+    RESULT cause, no RESULT_OVERRUN, RESULT_VALID 0, the unread state left as it was; the
+    result registers take the aborted window's values. Between them, publishes with nothing
+    taken: RESULT set, RESULT_OVERRUN exactly over an unread result."""
+    b = Builder("top_publish_met", 1003)
+    reg = lm.REG
+    window = 2
+    spacing = 300  # no x1 sample of one window in another's; a soft reset re-primes within it
+    # (command, completion phase, read RESULT_LAG first); None: a normal publish, the
+    # measurement aborted after it. Each result has its own PEAK_VALUE, 100 x its x1 sample.
+    cases = [(None, None, False),
+             ("abort", lm.WIN_DONE, False), ("abort", lm.WIN_DONE + 1, False),
+             (None, None, False),
+             ("abort", lm.WIN_DONE, True), ("abort", lm.WIN_DONE + 1, False),
+             (None, None, False),
+             ("softresetat", lm.WIN_DONE, False),
+             (None, None, False),
+             ("softresetat", lm.WIN_DONE + 1, False),
+             (None, None, False)]
+    trig = lm.PRIME_SAMPLES + 4
+    plan = []
+    for index, (command, phase, read_first) in enumerate(cases):
+        plan.append((trig, command, phase, read_first, 20 + 5 * index))
+        trig += spacing
+    flat_impulse_plan(b, trig + 20)
+    b.config(0, holdoff=0, pretrig=0, window=window, ch_en=0, irq_enable=lm.IRQ_RESULT)
+    for trig, command, phase, read_first, amplitude in plan:
+        last = trig + window - 1
+        # R[k] = 100 (x1[T-146+k] + x1[T-145+k]): one x1 sample at T - 145 + 10 gives lags 10
+        # and 11 the same value, and the tie goes to 10.
+        b.v1[trig - lm.MAX_LAG + 1 + 10] = float(amplitude)
+        if read_first:
+            b.op("apb", 0, hex(reg["RESULT_LAG"]), 0, 0)
+        software_measurement(b, trig - 3, trig)
+        if command is None:
+            b.op("abort", last, lm.REG_PHASE)
+        else:
+            b.op(command, last, phase)
+        b.op("at", last + 1)
+        for name in ("IRQ_STATUS", "STATUS", "PEAK_VALUE"):
+            b.op("apb", 0, hex(reg[name]), 0, 0)
+        b.op("irqpin")
+        b.op("apb", 1, hex(reg["IRQ_STATUS"]), hex(0xF), hex(0xF))
+        b.op("apb", 1, hex(reg["STATUS"]), hex(lm.STATUS_RESULT_OVERRUN), hex(0xF))
+    model = b.run_model()
+    reads = [line.split() for line in model.out if line.startswith("apb 0 ")]
+    values = {name: [int(r[6], 16) for r in reads if int(r[2], 16) == reg[name]]
+              for name in ("IRQ_STATUS", "STATUS", "PEAK_VALUE")}
+    assert all(len(v) == len(plan) for v in values.values()), values
+    for index, (trig, command, phase, read_first, amplitude) in enumerate(plan):
+        irq, status, value = (values[name][index]
+                              for name in ("IRQ_STATUS", "STATUS", "PEAK_VALUE"))
+        assert bool(irq & lm.IRQ_RESULT) == (command is None), (index, irq)
+        assert not status & lm.STATUS_RESULT_VALID, (index, status)
+        assert value == (0 if command == "softresetat" else 100 * amplitude), (index, value)
+        # Only the first normal publish after the first result, left unread through two
+        # aborted publishes, is an overrun.
+        assert bool(status & lm.STATUS_RESULT_OVERRUN) == (index == 3), (index, status)
     write_test(b)
 
 
@@ -1171,8 +1335,8 @@ def top_random_long():
 
 
 GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts,
-              top_softreset_b2b, top_result_publish, top_random_s1, top_random_s2,
-              top_random_long)
+              top_softreset_b2b, top_result_publish, top_end_publish, top_end_rearm,
+              top_publish_met, top_random_s1, top_random_s2, top_random_long)
 
 
 def main():

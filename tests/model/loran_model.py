@@ -28,6 +28,7 @@ ABORT_REACH = 2
 TRIG_LAST_DROP = SAMPLE_PHASE + 2  # the entry clock of a sample in trig and the clock after
 CORR_STROBE = TAG_PHASE + 1  # the tagged strobe at corr, clock 0 of its pipeline
 PEAK_DONE = CORR_STROBE + 7 + 2 * MAX_LAG + 3  # done, 3 clocks after the last lag
+WIN_DONE = PEAK_DONE - 2  # win_done, clock 300 of the last sweep: the publish 2 clocks later
 RECORD_WRITE = CORR_STROBE  # capbuf writes a sample on the clock of its strobe
 REG_PHASE = 500  # the bench's register traffic after an `at`
 # The pin is sampled 60 ns after the launching sclk edge: a converter answering within
@@ -191,9 +192,11 @@ class Model:
         return codes[n]
 
     # ---- one tagged sample -----------------------------------------------------------
-    def step(self, result_dropped=False):
+    def step(self, result_dropped=False, result_shown=True):
         """Tag the next sample; with result_dropped, an ABORT stops its window's last sweep
-        before peak publishes it."""
+        before peak publishes it. Without result_shown, a command taken since the window
+        ended has STATUS show RESULT_VALID 0 on the publish clock: the result registers take
+        the values, but it is no new result (no RESULT cause, not unread, no overrun)."""
         n = len(self.x0)
         level, hyst, shift = thresh_fields(self.thresh)
         err_bits = 0
@@ -262,14 +265,15 @@ class Model:
                 meas.result_done = True
                 meas.corr = correlate(self.x0, self.x1, meas.trig, meas.window)
                 meas.peak = peak(meas.corr)
-                if self.unread:
-                    self.overrun = 1
-                self.unread = True
                 self.pk = meas.peak
-                self.done_meas = meas
-                self.result_valid = True
-                self.irq_status |= IRQ_RESULT
                 self.tally["result"] += 1
+                if result_shown:
+                    if self.unread:
+                        self.overrun = 1
+                    self.unread = True
+                    self.done_meas = meas
+                    self.result_valid = True
+                    self.irq_status |= IRQ_RESULT
             if meas.record_done and meas.result_done:
                 self.meas = None
                 self.tally["done"] += 1
@@ -537,7 +541,9 @@ class Model:
             if meas is not None and n == trig + meas.window - 1 and (
                     n >= trig + BUF_DEPTH - 1 - meas.pretrig) and abs(clock - PEAK_DONE) <= 6:
                 raise SystemExit("model: abort on the clocks of a measurement's end")
-            self.step(result_dropped=clock < PEAK_DONE)
+            # STATUS shows the ABORT from the clock after its write: a publish from then on,
+            # too late for the abort pulse to stop, is no new result.
+            self.step(result_dropped=clock < PEAK_DONE, result_shown=phase >= PEAK_DONE)
         self.command(CTRL_ABORT, self.state() != STATE_IDLE)
 
     # ---- the plan --------------------------------------------------------------------
@@ -682,6 +688,53 @@ class Model:
             before = (after & ~published) | (overrun << 18)
             _, lag = self.apb(False, REG["RESULT_LAG"], 0, 0)
             self.emit("statuspoll", n, phase, count, before, after, lag)
+        elif kind == "endpoll":
+            # STATUS read back to back from phase `phase` of sample n on, across the end of a
+            # measurement whose record completed before its window, n being the window's last
+            # sample. The window counts as done from the clock after win_done, so the
+            # measurement ends on the clock peak publishes its result: every STATUS is the one
+            # before the end (ACQUIRE, the earlier result) or the one after it (IDLE with the
+            # record ready, or ARMED again under AUTO_REARM, with the new result); a
+            # RESULT_LAG read follows the first STATUS after the end.
+            n, phase, count = args
+            if len(self.x0) > n or (n, phase) < self.last_time:
+                raise SystemExit(f"model: endpoll at sample {n} comes after its sample")
+            self.advance(n - 1)
+            meas = self.meas
+            if (meas is None or meas.trig is None or meas.trig + meas.window - 1 != n
+                    or meas.trig + BUF_DEPTH - 1 - meas.pretrig > n
+                    or not TAG_PHASE + 8 <= phase < PEAK_DONE - 8):
+                raise SystemExit(f"model: endpoll at sample {n} without a measurement ending "
+                                 "by its window there, or not starting before its end")
+            overrun = self.overrun
+            before = self.status()
+            self.at(n, phase, any_phase=True)
+            if self.meas is meas:
+                raise SystemExit(f"model: endpoll at sample {n}: the measurement goes on")
+            after = self.status()
+            _, lag = self.apb(False, REG["RESULT_LAG"], 0, 0)
+            assert before & STATUS_RESULT_OVERRUN == overrun << 18
+            self.emit("endpoll", n, phase, count, before, after, lag)
+        elif kind == "softresetat":
+            # SOFT_RESET written to complete on the edge of phase `phase` of sample n, the last
+            # sample of a running measurement's window, while its record still runs. STATUS
+            # shows it from the next clock: a publish from then on is no new result (no
+            # RESULT cause, no overrun), whether or not the pulse, 1 to 3 clocks after the
+            # write, comes in time to stop it; the results are cleared either way.
+            n, phase = args
+            if (n, phase) < self.last_time:
+                raise SystemExit(f"model: plan goes back in time to sample {n} phase {phase}")
+            self.last_time = (n, phase)
+            self.advance(n - 1)
+            meas = self.meas
+            if (meas is None or meas.trig is None or meas.trig + meas.window - 1 != n
+                    or meas.trig + BUF_DEPTH - 1 - meas.pretrig <= n
+                    or not CORR_STROBE + 12 <= phase <= PEAK_DONE + 12):
+                raise SystemExit(f"model: softresetat at sample {n} phase {phase} away from "
+                                 "the publish of a running measurement")
+            self.step(result_dropped=phase < PEAK_DONE)
+            self.soft_reset(n, phase)
+            self.emit("softresetat", n, phase)
         elif kind == "armb2b":
             # ARM and, back to back with it, a write that the lock must refuse.
             n, phase, addr, data = args

@@ -409,8 +409,9 @@ module tb_loran_delay #(
 
   // STATUS read back to back `count` times, from before a result's publish to after it: each
   // word is the model's STATUS before the publish or the one after it, in that order, so no
-  // word shows RESULT_VALID with an earlier result's OUT_OF_RANGE; a RESULT_LAG read back to
-  // back with the first word after the publish returns the new lag.
+  // word but those before shows RESULT_VALID with an earlier result's OUT_OF_RANGE, and a
+  // measurement that ends on the publish shows its end and the new result in one word; a
+  // RESULT_LAG read back to back with the first word after the publish returns the new lag.
   task automatic status_poll(input int count, input logic [31:0] status_before,
                              input logic [31:0] status_after, input logic [31:0] lag);
     logic [31:0] word;
@@ -421,7 +422,7 @@ module tb_loran_delay #(
     for (int i = 0; i < count; i++) begin
       apb_transfer(1'b0, `LD_REG_STATUS, 32'd0, 4'h0, word, err, 1'b1);
       if (err) fail($sformatf("STATUS poll %0d refused", i));
-      if (word[`LD_STATUS_RESULT_VALID] &&
+      if (word !== status_before && word[`LD_STATUS_RESULT_VALID] &&
           word[`LD_STATUS_OUT_OF_RANGE] !== status_after[`LD_STATUS_OUT_OF_RANGE])
         fail($sformatf(
              "STATUS poll %0d: %08h shows RESULT_VALID with OUT_OF_RANGE %b, the new result's is %b",
@@ -883,6 +884,20 @@ module tb_loran_delay #(
                  phase
                  ));
         end
+        "softresetat": begin
+          // The write completes on the edge of the given phase, as for "abort".
+          n = next_hex();
+          phase = next_hex();
+          wait_edge(n, phase - 2);
+          reg_write(`LD_REG_CTRL, ctrl_mode | (32'd1 << `LD_CTRL_SOFT_RESET), 1'b0, "SOFT_RESET");
+          if (seg_edges - 1 != n * SAMPLE_DIV + phase)
+            fail($sformatf(
+                 "SOFT_RESET write completed at edge %0d, not at sample %0d phase %0d",
+                 seg_edges - 1,
+                 n,
+                 phase
+                 ));
+        end
         "live": begin
           n = next_hex();
           a = next_hex();
@@ -941,7 +956,7 @@ module tb_loran_delay #(
           end
           reg_write(`LD_REG_CTRL, ctrl_mode | a, 1'b0, "command");
         end
-        "statuspoll": begin
+        "statuspoll", "endpoll": begin
           n = next_hex();
           phase = next_hex();
           a = next_hex();

@@ -100,3 +100,23 @@ $(eval $(call TOP_RANDOM,top_random_long,5400))
 top-random-long:
 	$(MAKE) run-top_random_long TESTS=top_random_long BUILD=$(BUILD)
 	$(call tests_passed,top_random_long)
+
+# Measurements whose record completes before the window, STATUS polled back to back across
+# each end from an even and an odd clock: the end and the new result show in the same word
+# (top_end_publish), also under AUTO_REARM with the previous result's opposite OUT_OF_RANGE
+# held (top_end_rearm). Publishes met by an ABORT or a SOFT_RESET written to complete on the
+# win_done clock or the clock after, with the previous result unread and read: no RESULT
+# cause, no overrun (top_publish_met). Built at the shortest legal sample period: every clock
+# checked is counted from the sample strobe inside its period.
+TESTS += top_end_publish top_end_rearm top_publish_met
+define TOP_PERIOD_768
+$(1).top     := tb_loran_delay
+$(1).files   := $$(TOP_BENCH_FILES)
+$(1).vflags  := -GSAMPLE_DIV=768
+$(1).pre     := $$(call top_model_pre,$(1))
+$(1).args    := $$(call top_args,$(1))
+$(1).timeout := 300
+endef
+$(eval $(call TOP_PERIOD_768,top_end_publish))
+$(eval $(call TOP_PERIOD_768,top_end_rearm))
+$(eval $(call TOP_PERIOD_768,top_publish_met))

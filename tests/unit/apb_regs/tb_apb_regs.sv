@@ -1,6 +1,7 @@
 // Unit bench for apb_regs: an APB4 master against a register model of the register map,
 // with readback stubs for capbuf and corr, a small stand-in for meas_ctrl, and the status,
-// stream and result inputs driven directly. The APB protocol checker is bound to the slave.
+// stream and result inputs driven directly, publishes met by commands included. The APB
+// protocol checker is bound to the slave.
 `timescale 1ns / 1ps
 `include "loran_delay_defs.vh"
 
@@ -1799,6 +1800,99 @@ module tb_apb_regs;
     check_all_registers();
   endtask
 
+  // A publish (pk_done) is a new result only when STATUS shows RESULT_VALID 1 on its clock:
+  // it raises IRQ_STATUS.RESULT, makes the result unread and sets RESULT_OVERRUN over an
+  // unread one. A publish met by an ABORT taken (on its command's clock with result_valid
+  // still 1, or on the next with it cleared), an ARM taken in IDLE, or a soft reset (on its
+  // command's clock, or on its pulse) is none of these. An ARM ignored in ACQUIRE and an
+  // ABORT ignored in IDLE do not hide it. Each case runs with the previous result unread
+  // and with it read; the next publish shows the unread state through RESULT_OVERRUN.
+  typedef enum int {
+    MEET_NONE,
+    MEET_ABORT,
+    MEET_ABORT_AFTER,
+    MEET_ARM,
+    MEET_SOFT_RESET_CMD,
+    MEET_SOFT_RESET_PULSE,
+    MEET_ARM_IGNORED,
+    MEET_ABORT_IGNORED,
+    MEET_KINDS
+  } meet_e;
+
+  task automatic publish_met(input meet_e meet, input bit previous_unread);
+    logic [31:0] ctrl_data;
+    logic [31:0] rdata;
+    bit idle_case;
+    bit counted;
+    bit valid_in;
+    int delay;
+    idle_case = (meet == MEET_ARM || meet == MEET_ABORT_IGNORED);
+    if (armed) command(32'h0000_0302);
+    // The previous result: published in ACQUIRE and kept in IDLE, or published in ACQUIRE
+    // with the measurement still running.
+    command(32'h0000_0301);
+    set_state(ST_ACQUIRE);
+    random_result();
+    if (idle_case) set_state(ST_IDLE);
+    if (!previous_unread) apb_check_read(`LD_REG_RESULT_LAG);
+    apb_write(`LD_REG_STATUS, 32'h0004_0000);
+    apb_write(`LD_REG_IRQ_STATUS, 32'h0000_000F);
+    apb_check_read(`LD_REG_STATUS);
+    case (meet)
+      MEET_ABORT, MEET_ABORT_IGNORED: ctrl_data = 32'h0000_0302;
+      MEET_ABORT_AFTER: ctrl_data = 32'h0000_0302;
+      MEET_ARM, MEET_ARM_IGNORED: ctrl_data = 32'h0000_0301;
+      MEET_SOFT_RESET_CMD, MEET_SOFT_RESET_PULSE: ctrl_data = 32'h0000_0304;
+      default: ctrl_data = 32'h0000_0300;
+    endcase
+    // The command pulse is out on the clock after the write completes (2 clocks after its
+    // setup phase starts), the soft-reset pulse and the stand-in's response one clock later.
+    delay = (meet == MEET_ABORT_AFTER || meet == MEET_SOFT_RESET_PULSE) ? 3 : 2;
+    // result_valid on the publish clock: 1 as meas_ctrl sets it, but 0 once the stand-in has
+    // acted on an ABORT or a soft reset.
+    valid_in = !(meet == MEET_ABORT_AFTER || meet == MEET_SOFT_RESET_PULSE);
+    counted = (meet == MEET_NONE || meet == MEET_ARM_IGNORED || meet == MEET_ABORT_IGNORED);
+    fork
+      apb_write(`LD_REG_CTRL, ctrl_data);
+      begin
+        tick(delay);
+        pk_done  = 1'b1;
+        pk_lag   = 9'($urandom_range(0, 292) - 146);
+        pk_value = 26'($urandom);
+        if (valid_in) result_valid = 1'b1;
+        tick(1);
+        pk_done = 1'b0;
+      end
+    join
+    if (counted) model_result();
+    tick(3);
+    apb_check_read(`LD_REG_IRQ_STATUS);
+    apb_check_read(`LD_REG_STATUS);
+    if (m_irq_status[`LD_IRQ_RESULT] !== counted)
+      fail($sformatf("bench: publish met by %s: RESULT cause expected %b", meet.name(), counted));
+    if (m_overrun !== (counted && previous_unread))
+      fail($sformatf(
+           "bench: publish met by %s: overrun expected %b", meet.name(), counted && previous_unread
+           ));
+    // The next publish, shown valid: an overrun exactly when a result is still unread.
+    apb_write(`LD_REG_STATUS, 32'h0004_0000);
+    random_result();
+    apb_check_read(`LD_REG_STATUS);
+    apb_check_read(`LD_REG_IRQ_STATUS);
+    apb_check_read(`LD_REG_RESULT_LAG);
+    apb_write(`LD_REG_STATUS, 32'h0004_0000);
+    apb_write(`LD_REG_IRQ_STATUS, 32'h0000_000F);
+  endtask
+
+  task automatic check_result_events();
+    apb_write(`LD_REG_IRQ_ENABLE, 32'(1 << `LD_IRQ_RESULT));
+    for (int meet = 0; meet < MEET_KINDS; meet++)
+      for (int unread = 0; unread < 2; unread++) publish_met(meet_e'(meet), 1'(unread));
+    if (armed) command(32'h0000_0302);
+    apb_write(`LD_REG_IRQ_ENABLE, 32'd0);
+    check_all_registers();
+  endtask
+
   // Random accesses and events against the model.
   task automatic random_mix(input int count);
     logic [31:0] rdata;
@@ -1874,6 +1968,7 @@ module tb_apb_regs;
     check_command_status();
     check_abort_rules();
     check_locked_back_to_back();
+    check_result_events();
     random_mix(RANDOM_OPS);
     // Hard reset in operation: every register back to its reset value.
     hard_reset();

@@ -1,7 +1,8 @@
 // Unit bench for meas_ctrl: directed sequences through every row of the state table, then
 // random commands, stream and completion events, completions outside ACQUIRE too; with
-// +case=holdoff_max, HOLDOFF = 65535 and the sample count saturating. Every output is compared
-// against a reference model written from the specification.
+// +case=holdoff_max, HOLDOFF = 65535 and the sample count saturating; with
+// +case=trigger_clock, a completion on the trigger clock. Every output is compared against a
+// reference model written from the specification.
 `include "loran_delay_defs.vh"
 
 module tb_meas_ctrl;
@@ -101,6 +102,7 @@ module tb_meas_ctrl;
     bit rec_seen = 1'b0;
     bit result_valid_now = 1'b0;
     bit publish_pending = 1'b0;  // a window result waiting for its publish clock
+    bit trig_win_pending = 1'b0;  // a win_done on the trigger clock, counted from the next
     bit sw_req = 1'b0;
     bit arm_pulse = 1'b0;
     bit abort_pulse = 1'b0;
@@ -132,6 +134,7 @@ module tb_meas_ctrl;
       rec_seen = 1'b0;
       result_valid_now = 1'b0;
       publish_pending = 1'b0;
+      trig_win_pending = 1'b0;
       sw_req = 1'b0;
       arm_pulse = 1'b0;
       abort_pulse = 1'b0;
@@ -149,6 +152,7 @@ module tb_meas_ctrl;
                        input bit in_auto, input int holdoff, input int pretrig, input bit in_valid,
                        input bit in_trig, input bit in_primed, input bit in_win, input bit in_rec);
       bit publish;
+      bit trig_win;
       int next_n_arm;
       int old_state;
       old_state   = state_now;
@@ -169,6 +173,8 @@ module tb_meas_ctrl;
       // the clock after the next edge, unless a command taken on that edge clears it.
       publish = publish_pending;
       publish_pending = 1'b0;
+      trig_win = trig_win_pending;
+      trig_win_pending = 1'b0;
       if (in_soft) begin
         soft_from[state_now]++;
         state_now = IDLE;
@@ -212,14 +218,19 @@ module tb_meas_ctrl;
             if (in_valid && in_trig) begin
               state_now = ACQUIRE;
               if (sw_req) sw_fired++;
+              // Completions count from the trigger clock on: a rec_done at once, a win_done
+              // (no result: it is not in ACQUIRE) from the next clock.
               win_seen = 1'b0;
-              rec_seen = 1'b0;
+              rec_seen = in_rec;
+              trig_win_pending = in_win;
             end
           end
           default: begin
+            // The window counts as done from the clock after win_done, the publish clock; the
+            // record from the clock of rec_done.
             if (in_win) publish_pending = 1'b1;
-            if ((win_seen || in_win) && (rec_seen || in_rec)) begin
-              if (in_win && in_rec) done_together++;
+            if ((win_seen || publish || trig_win) && (rec_seen || in_rec)) begin
+              if ((publish || trig_win) && in_rec) done_together++;
               else if (in_rec) done_win_first++;
               else done_rec_first++;
               done_pulse = 1'b1;
@@ -234,7 +245,7 @@ module tb_meas_ctrl;
                 state_now = IDLE;
               end
             end else begin
-              win_seen = win_seen || in_win;
+              win_seen = win_seen || publish || trig_win;
               rec_seen = rec_seen || in_rec;
             end
           end
@@ -485,74 +496,140 @@ module tb_meas_ctrl;
         win_at = clock_index + 1;
       end
       default: begin
+        // rec_done on the clock after win_done: both count from that clock
         win_at = clock_index + 1;
-        rec_at = clock_index + 1;
+        rec_at = clock_index + 2;
       end
     endcase
-    ticks(3);
+    ticks(4);
   endtask
 
-  // RESULT_VALID rises two clocks after win_done, on the clock the results are published. A
-  // soft reset, an ABORT that meets a measurement or an accepted ARM taken on the clock of
-  // win_done or on the clock between keeps it from rising; any other command does not. The
-  // measurement ends on the clock of win_done (record first, to IDLE or re-armed) or later.
+  // win_done on clock t: the window counts as done from t + 1, and RESULT_VALID rises on the
+  // publish clock t + 2. With the record complete before or on t, or on t + 1, the measurement
+  // ends on t + 2 (IDLE, or ARMED with an arm pulse under AUTO_REARM, and meas_done); with a
+  // later record, on the clock after rec_done. On t + 1 it is still in ACQUIRE. A soft reset or
+  // an ABORT taken on t or t + 1 ends it at once and keeps RESULT_VALID from rising; an ARM
+  // on either clock is ignored (ACQUIRE), and a SW_TRIG changes nothing of the result.
   task automatic run_result_clock();
     cmd_e cmds[5] = '{CMD_NONE, CMD_ABORT, CMD_SOFT_RESET, CMD_ARM, CMD_SW_TRIG};
-    int between_state[3] = '{IDLE, ARMED, ACQUIRE};  // the state on the clock between
+    int record_at[5] = '{-4, -4, 0, 1, 4};  // rec_done relative to win_done
     int case_count = 0;
-    for (int ending = 0; ending < 3; ending++) begin
+    for (int ending = 0; ending < 5; ending++) begin
       for (int when = 0; when < 2; when++) begin
         foreach (cmds[k]) begin
-          int state_at_cmd;
-          bit want_rise;
+          bit stopped;
+          bit rearm;
+          int end_clock;
           string what;
-          state_at_cmd = (when == 0) ? ACQUIRE : between_state[ending];
-          want_rise = !(cmds[k] == CMD_SOFT_RESET || (cmds[k] == CMD_ABORT && state_at_cmd != IDLE)
-              || (cmds[k] == CMD_ARM && state_at_cmd == IDLE));
+          stopped = (cmds[k] == CMD_ABORT || cmds[k] == CMD_SOFT_RESET);
+          rearm = (ending == 1);
+          end_clock = (record_at[ending] <= 1) ? 2 : record_at[ending] + 1;
           what = $sformatf(
-              "%s on the %s (state %0d)",
+              "%s on clock t%s, rec_done on t%0s%0d%s",
               cmds[k].name(),
-              (when == 0) ? "win_done clock" : "clock between",
-              state_at_cmd
+              (when == 0) ? "" : " + 1",
+              (record_at[ending] < 0) ? " - " : " + ",
+              (record_at[ending] < 0) ? -record_at[ending] : record_at[ending],
+              rearm ? ", AUTO_REARM" : ""
           );
           command(CMD_SOFT_RESET);
           primed = 1'b1;
-          configure(0, 0, ending == 1);
+          configure(0, 0, rearm);
           command(CMD_ARM);
           wait_state(WAIT_TRIG, 100000, "enable before a result");
           trig_next_sample = 1'b1;
           wait_state(ACQUIRE, 5000, "trigger before a result");
-          if (ending != 2) begin
+          ticks(2);
+          if (record_at[ending] < 0) begin
             rec_at = clock_index + 1;
-            ticks(4);
+            ticks(-record_at[ending]);
+          end else begin
+            rec_at = clock_index + 1 + record_at[ending];
           end
           win_at = clock_index + 1;
           if (when == 0) queued_cmd = cmds[k];
           tick();
           if (when == 1) queued_cmd = cmds[k];
-          tick();
-          if (result_valid !== 1'b0) fail({what, ": result_valid 1 on the clock after win_done"});
-          if (state !== 2'(between_state[ending]) && when == 1)
-            fail($sformatf("%s: bench: state %0d on the clock between", what, state));
-          tick();
-          if (result_valid !== want_rise)
-            fail($sformatf(
-                 "%s: result_valid %b two clocks after win_done, expected %b",
-                 what,
-                 result_valid,
-                 want_rise
-                 ));
-          ticks(3);
-          if (result_valid !== want_rise)
-            fail($sformatf("%s: result_valid %b later, expected %b", what, result_valid, want_rise
-                 ));
+          // After the j-th tick from here the outputs of clock t + j show.
+          for (int j = 1; j <= 6; j++) begin
+            int want_state;
+            bit want_valid;
+            bit want_done;
+            tick();
+            if (stopped) begin
+              want_state = (j == 1 && when == 1) ? ACQUIRE : IDLE;
+              want_valid = 1'b0;
+              want_done  = 1'b0;
+            end else begin
+              want_state = (j < end_clock) ? ACQUIRE : rearm ? ARMED : IDLE;
+              want_valid = (j >= 2);
+              want_done  = (j == end_clock);
+            end
+            if ((j <= end_clock || stopped || !rearm) && state !== 2'(want_state))
+              fail($sformatf(
+                   "%s: state %0d on clock t + %0d, expected %0d", what, state, j, want_state));
+            if (result_valid !== want_valid || meas_done !== want_done)
+              fail($sformatf(
+                   "%s: result_valid %b meas_done %b on clock t + %0d, expected %b %b",
+                   what,
+                   result_valid,
+                   meas_done,
+                   j,
+                   want_valid,
+                   want_done
+                   ));
+            if (!stopped && rearm && j == end_clock && arm !== 1'b1)
+              fail($sformatf("%s: no arm pulse with the automatic re-arm", what));
+          end
           case_count++;
         end
       end
     end
     cfg_auto_rearm = 1'b0;
     command(CMD_SOFT_RESET);
-    $display("tb_meas_ctrl: %0d cases of a command around the publish clock", case_count);
+    $display("tb_meas_ctrl: %0d cases of the end and a command around the publish clock",
+             case_count);
+  endtask
+
+  // win_done and rec_done count towards the end of ACQUIRE from the trigger clock on: one on
+  // the trigger clock, then the other a few clocks later; the measurement ends on the clock
+  // after the later one, as for any order.
+  task automatic run_trigger_clock();
+    hard_reset(2);
+    primed = 1'b1;
+    configure(0, 0, 1'b0);
+    ticks(3);
+    for (int kind = 0; kind < 2; kind++) begin
+      string what;
+      what = (kind == 0) ? "win_done on the trigger clock" : "rec_done on the trigger clock";
+      command(CMD_ARM);
+      wait_state(WAIT_TRIG, 100000, "enable before a completion on the trigger clock");
+      while (sample_countdown != 1) tick();
+      trig_next_sample = 1'b1;
+      // Completions are scheduled in ACQUIRE only: this one is given whatever the state.
+      if (kind == 0) stray_win_next = 1'b1;
+      else stray_rec_next = 1'b1;
+      tick();
+      // Clock t: the trigger sample with the first completion. The other one on t + 4.
+      if (kind == 0) rec_at = clock_index + 4;
+      else win_at = clock_index + 4;
+      for (int j = 1; j <= 7; j++) begin
+        int end_clock;
+        tick();
+        // rec_done last: the clock after it; win_done last: it counts from the clock after.
+        end_clock = (kind == 0) ? 5 : 6;
+        if (state !== 2'((j < end_clock) ? ACQUIRE : IDLE) || meas_done !== (j == end_clock))
+          fail($sformatf(
+               "%s: state %0d meas_done %b on clock t + %0d, the end expected on t + %0d",
+               what,
+               state,
+               meas_done,
+               j,
+               end_clock
+               ));
+      end
+    end
+    $display("tb_meas_ctrl: completions on the trigger clock");
   endtask
 
   int order_holdoff[] = '{3, 5, 2, 4, 6, 0, 1, 0};
@@ -940,6 +1017,8 @@ module tb_meas_ctrl;
     if (test_case == "holdoff_max") begin
       cycle_limit = HOLDOFF_CYCLE_LIMIT;
       run_holdoff_max();
+    end else if (test_case == "trigger_clock") begin
+      run_trigger_clock();
     end else begin
       run_directed();
       run_result_clock();

@@ -15,3 +15,12 @@ meas_ctrl_holdoff.files   := $(meas_ctrl_unit.files)
 meas_ctrl_holdoff.args    := +case=holdoff_max
 meas_ctrl_holdoff.seed    := 302
 meas_ctrl_holdoff.timeout := 900
+
+# A win_done or a rec_done on the clock of the trigger sample, the other a few clocks later:
+# both count from the trigger clock on.
+TESTS += meas_ctrl_trig_clock
+meas_ctrl_trig_clock.top     := tb_meas_ctrl
+meas_ctrl_trig_clock.files   := $(meas_ctrl_unit.files)
+meas_ctrl_trig_clock.args    := +case=trigger_clock
+meas_ctrl_trig_clock.seed    := 303
+meas_ctrl_trig_clock.timeout := 60
