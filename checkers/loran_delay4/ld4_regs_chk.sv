@@ -1,6 +1,6 @@
 // Bound checker of ld4_regs: the refusal decision against the rules of doc/loran_delay4.rst,
-// section 8.4, written from the map; result overrun (8.5); locked registers while armed;
-// commands one at a time; irq the registered OR of the enabled causes.
+// section 8.4, written from the map; STATUS.ARMED and RESULT_VALID as the commands show them;
+// new results, their RESULT cause and overrun (8.5); locked registers; one command at a time.
 `include "loran_delay4_defs.vh"
 
 module ld4_regs_chk (
@@ -21,8 +21,9 @@ module ld4_regs_chk (
     input logic        result_valid,
     input logic        soft_reset,
     input logic        res_done,
-    // STATUS.ARMED as a read in this setup phase returns it
+    // STATUS.ARMED and RESULT_VALID as a read in this setup phase returns them
     input logic        status_armed,
+    input logic        status_result_valid,
     // commands and the registers the value rules merge with
     input logic        cmd_arm,
     input logic        cmd_abort,
@@ -41,6 +42,7 @@ module ld4_regs_chk (
     input logic [ 3:0] irq_enable,
     input logic [ 3:0] irq_status,
     input logic        result_overrun,
+    input logic        result_unread,
     input logic        irq
 );
 
@@ -79,6 +81,10 @@ module ld4_regs_chk (
   wire  abort_taken = command_reg == 4'b0100 && armed;
   wire  armed_rule = (armed || arm_written_reg) && !abort_taken && !soft_reset_written_reg;
   wire  readback_gone = soft_reset_written_reg || abort_taken;
+  // RESULT_VALID as STATUS shows it: meas_ctrl's, cleared from the clock after an ARM write
+  // that meets an idle block, an ABORT that meets a measurement or a SOFT_RESET write.
+  wire  arm_shown = arm_written_reg && !armed;
+  wire  result_valid_rule = result_valid && !arm_shown && !readback_gone;
 
   // The rules, from the tables of 8.1 and 8.4.
   logic expect_refuse;
@@ -166,6 +172,19 @@ module ld4_regs_chk (
   assert property (p_status_armed)
   else $error("ld4_regs: STATUS.ARMED %b, the rules' armed %b", status_armed, armed_rule);
 
+  property p_status_result_valid;
+    @(posedge clk) disable iff (!rst_n) status_result_valid == result_valid_rule;
+  endproperty
+  a_status_result_valid :
+  assert property (p_status_result_valid)
+  else
+    $error(
+        "ld4_regs: STATUS.RESULT_VALID %b, meas_ctrl's %b after the commands shown %b",
+        status_result_valid,
+        result_valid,
+        result_valid_rule
+    );
+
   // Commands: exactly the one the accepted CTRL write asked for, on the clock after it.
   property p_commands;
     @(posedge clk) disable iff (!rst_n)
@@ -185,18 +204,27 @@ module ld4_regs_chk (
   assert property (p_locked_stable)
   else $error("ld4_regs: THRESH, HOLDOFF, PRETRIG or WINDOW changed while armed");
 
-  // Result overrun: a set is unread from its publish until a lag read completes or a soft
-  // reset; a publish while one is unread sets the sticky bit, and nothing else does but the
-  // same clock's write cannot clear it.
+  // A publish is a new set only when STATUS shows RESULT_VALID on its clock: one met by an
+  // ABORT, ARM or soft reset taken after ready counts for nothing. A new set is unread until
+  // a lag read completes or a soft reset; a new set while one is unread sets the sticky
+  // overrun bit, and nothing else does but the same clock's write cannot clear it.
+  wire new_result = res_done && status_result_valid;
   wire lag_read = reg_rd_en && (reg_addr == `L4_REG_RESULT_LAG || reg_addr == `L4_REG_P1_LAG ||
                                 reg_addr == `L4_REG_P2_LAG || reg_addr == `L4_REG_P3_LAG);
   logic unread_reg;
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) unread_reg <= 1'b0;
-    else if (res_done) unread_reg <= 1'b1;
+    else if (new_result) unread_reg <= 1'b1;
     else if (lag_read) unread_reg <= 1'b0;
   end
-  wire overrun_event = res_done && unread_reg && !lag_read && !soft_reset;
+  wire overrun_event = new_result && unread_reg && !lag_read && !soft_reset;
+
+  property p_unread;
+    @(posedge clk) disable iff (!rst_n) result_unread == unread_reg;
+  endproperty
+  a_unread :
+  assert property (p_unread)
+  else $error("ld4_regs: unread state %b, the rules say %b", result_unread, unread_reg);
 
   property p_overrun_set;
     @(posedge clk) disable iff (!rst_n) overrun_event |=> result_overrun;
@@ -214,6 +242,24 @@ module ld4_regs_chk (
   assert property (p_overrun_cause)
   else $error("ld4_regs: RESULT_OVERRUN set with no unread result replaced");
 
+  // IRQ_STATUS.RESULT: set on the clock after a new set, and by nothing else.
+  property p_result_cause_set;
+    @(posedge clk) disable iff (!rst_n) new_result |=> irq_status[`L4_IRQ_RESULT];
+  endproperty
+  a_result_cause_set :
+  assert property (p_result_cause_set)
+  else $error("ld4_regs: a new result set without IRQ_STATUS.RESULT");
+
+  property p_result_cause_only;
+    @(posedge clk) disable iff (!rst_n) !irq_status[`L4_IRQ_RESULT] ##1
+      irq_status[`L4_IRQ_RESULT] |-> $past(
+        new_result
+    );
+  endproperty
+  a_result_cause_only :
+  assert property (p_result_cause_only)
+  else $error("ld4_regs: IRQ_STATUS.RESULT set by a publish that STATUS did not show valid");
+
   // irq is the registered OR of the enabled causes.
   property p_irq;
     @(posedge clk) disable iff (!rst_n) ##1 irq == $past(
@@ -226,7 +272,8 @@ module ld4_regs_chk (
 
   // Cover points: a locked write refused back to back after ARM, accepted back to back after
   // SOFT_RESET and after an ABORT that meets a measurement (meas_ctrl still armed), an overrun,
-  // a refused CORR_DATA read after a soft reset.
+  // a refused CORR_DATA read after a soft reset, a publish that counts for nothing although
+  // meas_ctrl shows it valid (an ABORT or ARM taken on its clock).
   c_locked_after_arm :
   cover property (@(posedge clk) disable iff (!rst_n) reg_setup && reg_write && reg_refuse &&
       arm_written_reg && !armed && reg_addr == `L4_REG_WINDOW);
@@ -241,5 +288,8 @@ module ld4_regs_chk (
   c_corr_after_soft_reset :
   cover property (@(posedge clk) disable iff (!rst_n) reg_setup && !reg_write && reg_refuse &&
       soft_reset_written_reg && reg_addr == `L4_REG_CORR_DATA);
+  c_publish_not_shown :
+  cover property (@(posedge clk) disable iff (!rst_n) res_done && result_valid &&
+      !status_result_valid);
 
 endmodule

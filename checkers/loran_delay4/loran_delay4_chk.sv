@@ -1,6 +1,6 @@
 // Cross-unit checker of loran_delay4: the three peak finders in lockstep, the measurement's
-// end on the interpolator's ready, RESULT_VALID on the publish clock, the publish after the
-// last write-back and the start period.
+// end no earlier than the publish clock after the interpolator's ready, RESULT_VALID on the
+// publish clock, the publish after the last write-back and the start period.
 `include "loran_delay4_defs.vh"
 
 module loran_delay4_chk #(
@@ -19,6 +19,9 @@ module loran_delay4_chk #(
     input logic                 cmd_arm,
     input logic                 cmd_abort,
     input logic                 cmd_soft_reset,
+    // STATUS.RESULT_VALID and RECORD_READY as a read in this setup phase returns them
+    input logic                 status_result_valid,
+    input logic                 status_record_ready,
     // correlator write-back and window end
     input logic                 acc_wr_valid,
     input logic [          8:0] acc_wr_index,
@@ -56,6 +59,20 @@ module loran_delay4_chk #(
       since_wb_reg <= since_wb_reg + 1'b1;
     end
   end
+
+  // A publish of the measurement in ACQUIRE, remembered until it leaves ACQUIRE.
+  logic acquire_prev_reg;
+  logic acquire_published_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acquire_prev_reg      <= 1'b0;
+      acquire_published_reg <= 1'b0;
+    end else begin
+      acquire_prev_reg      <= meas_state == ACQUIRE;
+      acquire_published_reg <= meas_state == ACQUIRE && (acquire_published_reg || interp_done);
+    end
+  end
+  wire                  acquire_left = acquire_prev_reg && meas_state != ACQUIRE;
 
   // Clocks since the last rise of the start line (1 on the clock after it), saturating.
   logic                 start_prev_reg;
@@ -128,6 +145,36 @@ module loran_delay4_chk #(
   assert property (p_publish_shows_result_valid)
   else $error("loran_delay4: publish after ready without RESULT_VALID");
 
+  // The window counts as done from the clock after ready: on that clock the measurement is
+  // still in ACQUIRE unless an abort or soft reset taken on ready's clock ended it.
+  property p_acquire_after_ready;
+    @(posedge clk) disable iff (!rst_n) interp_ready |=> meas_state == ACQUIRE || stop;
+  endproperty
+  a_acquire_after_ready :
+  assert property (p_acquire_after_ready)
+  else $error("loran_delay4: the measurement left ACQUIRE on the clock after ready");
+
+  // A measurement that ends, not by abort or soft reset, ends on its publish clock or later,
+  // with RESULT_VALID.
+  property p_end_after_publish;
+    @(posedge clk) disable iff (!rst_n) acquire_left && !stop |->
+      (interp_done || acquire_published_reg) && result_valid;
+  endproperty
+  a_end_after_publish :
+  assert property (p_end_after_publish)
+  else $error("loran_delay4: the measurement ended before its publish or without RESULT_VALID");
+
+  // The first STATUS word that shows the measurement ended with its record (RECORD_READY)
+  // shows RESULT_VALID with it.
+  property p_record_ready_with_result;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        status_record_ready
+    ) |-> status_result_valid;
+  endproperty
+  a_record_ready_with_result :
+  assert property (p_record_ready_with_result)
+  else $error("loran_delay4: STATUS shows RECORD_READY without RESULT_VALID");
+
   // Publish within PUBLISH_MAX clocks of the last write-back of the final sweep, and a
   // publish for every window that ends unless an abort or soft reset drops it.
   property p_publish_bound;
@@ -154,8 +201,8 @@ module loran_delay4_chk #(
   assert property (p_start_period)
   else $error("loran_delay4: start line not exactly %0d clocks apart", SAMPLE_DIV);
 
-  // Cover points: a publish, RESULT_VALID rising with it, and an abort while the
-  // interpolation runs.
+  // Cover points: a publish, RESULT_VALID rising with it, an abort while the interpolation
+  // runs, and a measurement that ends on its publish clock.
   c_publish :
   cover property (@(posedge clk) disable iff (!rst_n) interp_done);
   c_result_valid_rise :
@@ -163,5 +210,7 @@ module loran_delay4_chk #(
   c_abort_after_window :
   cover property (@(posedge clk) disable iff (!rst_n) stop && since_wb_reg < SINCE_LIMIT &&
       !interp_done);
+  c_end_on_publish :
+  cover property (@(posedge clk) disable iff (!rst_n) acquire_left && !stop && interp_done);
 
 endmodule

@@ -99,10 +99,11 @@ class Builder(gc.Builder):
 
     # ---- plan ------------------------------------------------------------------------
     def config(self, n, level_hyst_shift=(32, 8, 4), holdoff=0, pretrig=256, window=1024,
-               ch_en=CH_ALL, irq_enable=IRQ_ALL):
+               ch_en=CH_ALL, irq_enable=IRQ_ALL, auto_rearm=False):
         self.extend_to(n + 1)
+        ctrl = ch_en << 8 | (lm.CTRL_AUTO_REARM if auto_rearm else 0)
         self.op("config", n, hex(gc.thresh(*level_hyst_shift)), holdoff, pretrig, window,
-                hex(ch_en << 8), hex(irq_enable))
+                hex(ctrl), hex(irq_enable))
         self.cfg = dict(holdoff=holdoff, pretrig=pretrig, window=window)
 
     def enable_sample(self, a0):
@@ -524,6 +525,116 @@ def ld4_top_status_poll():
     b.write()
 
 
+END_PRETRIG = 2041  # the record completes on sample T + 6 ...
+END_WINDOW = 8  # ... before the window's last sample T + 7
+
+
+def ld4_top_end_poll():
+    """A measurement whose record is complete ends on its publish clock, 2 clocks after
+    ready, with RESULT_VALID and the new set's OUT_OF_RANGE (section 7). PRETRIG 2041 and
+    WINDOW 8 complete the record before the window ends. x0 is +100 on sample T - 146 only
+    and x_p on sample T - 146 + k_p only, so the window gives R_p = 10000 at k_p and 0
+    elsewhere. STATUS is polled back to back across three ends: from an even clock into
+    ARMED under AUTO_REARM (no set before), from an even clock into IDLE with the first set
+    still valid (AUTO_REARM cleared meanwhile), from an odd clock into IDLE. Only the even
+    polls read the clock before the publish, the one on which an end could show early."""
+    b = Builder("ld4_top_end_poll", 410, sample_div=CORNERS_SAMPLE_DIV)
+    read, write = reg_ops(b)
+    b.extend_to(4, sigma=0.0)
+    b.v[:, :] = 0.0
+    b.config(2, pretrig=END_PRETRIG, window=END_WINDOW, ch_en=0, irq_enable=0, auto_rearm=True)
+    a0 = 3
+    rounds = (((146, 10, -20), 0, True), ((0, 5, -7), 0, False), ((-146, 33, 0), 1, False))
+    for index, (lags, parity, rearmed) in enumerate(rounds):
+        if index != 1:
+            b.op("arm", a0, 0)
+        b.op("swtrig")
+        last = a0 + END_PRETRIG + 4
+        b.extend_to(last + 1, sigma=0.0)
+        trig = b.trigger_of(a0, last)
+        b.v[0, trig - lm.MAX_LAG] = 100.0
+        for pair, lag in enumerate(lags, 1):
+            b.v[pair, trig - lm.MAX_LAG + lag] = 100.0
+        end = trig + END_WINDOW - 1
+        b.extend_to(end + 8, sigma=0.0)
+        b.op("poll", end, l4.READY - POLL_LEAD + parity, POLL_COUNT)
+        b.op("at", end + 1)
+        for name in ("STATUS", "IRQ_STATUS", "RESULT_LAG"):
+            read(name)
+        for pair in range(1, l4.NUM_PAIRS + 1):
+            for field in l4.PAIR_FIELDS:
+                read(f"P{pair}_{field}")
+        # Readback: refused while re-armed; once idle, pair 1's peak value and the instant
+        # of x0's +100 sample.
+        write("CORR_INDEX", lags[0] + lm.MAX_LAG)
+        read("CORR_DATA")
+        write("BUF_INDEX", END_PRETRIG - lm.MAX_LAG)
+        read("BUF_DATA")
+        write("IRQ_STATUS", IRQ_ALL)
+        if rearmed:
+            # AUTO_REARM off for the measurement already armed, its trigger requested.
+            write("CTRL", 0)
+            read("CTRL")
+            read("STATUS")
+            a0 = end + 1
+        else:
+            a0 = end + 2
+    b.write()
+
+
+def publish_abort_round(b, a0, phase_at, lag_read, delays=(2, -3, 5)):
+    """ARM, an impulse, ABORT on a chosen edge, then STATUS, IRQ_STATUS and the result
+    registers but the LAG words (whose read would take the unread state); with `lag_read`
+    RESULT_OVERRUN is cleared and RESULT_LAG read."""
+    read, write = reg_ops(b)
+    b.op("arm", a0, 0)
+    b.add_impulse(a0 + 3, delays, tail=80)
+    trig = b.trigger_of(a0, a0 + 30)
+    n, phase = phase_at(trig)
+    b.op("abort", n, phase)
+    b.op("at", n + 1)
+    for name in ("STATUS", "IRQ_STATUS", "P1_VALUE", "P2_FRAC", "P3_NS", "P3_FLAGS",
+                 "CORR_DATA"):
+        read(name)
+    if lag_read:
+        write("STATUS", 1 << l4.OVERRUN_BIT)
+        read("RESULT_LAG")
+        read("STATUS")
+    write("IRQ_STATUS", IRQ_ALL)
+    b.free_at = n + 2
+    return n + ROUND_SPACING
+
+
+def ld4_top_abort_publish():
+    """A publish met by an ABORT taken after ready counts for nothing (section 8.5): ABORT
+    writes complete on ready's clock and on the clock after it, in the window's last sample
+    with the record still running (PRETRIG 0, WINDOW 8), the set before unread (rounds 2, 3)
+    or read (rounds 5, 6). The registers take the set, but RESULT_VALID, IRQ_STATUS.RESULT
+    and RESULT_OVERRUN stay 0 and the unread state is left as it was: round 4's set, ended by
+    an ABORT after its publish like round 1's, sets RESULT_OVERRUN over round 1's set, still
+    unread; the closing measurement, after rounds 5 and 6, does not."""
+    b = Builder("ld4_top_abort_publish", 411, sample_div=CORNERS_SAMPLE_DIV)
+    short = dict(pretrig=0, window=8)
+    b.config(lm.PRIME_SAMPLES, **short)
+    a0 = lm.PRIME_SAMPLES + 1
+
+    def after_publish(trig):
+        return trig + 8, 100
+
+    def on_ready(trig):
+        return trig + short["window"] - 1, l4.READY
+
+    def after_ready(trig):
+        return trig + short["window"] - 1, l4.READY + 1
+
+    for phase_at, lag_read in ((after_publish, False), (on_ready, False), (after_ready, False),
+                               (after_publish, True), (on_ready, False), (after_ready, False)):
+        a0 = publish_abort_round(b, a0, phase_at, lag_read)
+    b.free_at = a0
+    b.impulse_case((-44, 101, -7), **short)
+    b.write()
+
+
 def ld4_top_stats():
     b = Builder("ld4_top_stats", 407, sample_div=CORNERS_SAMPLE_DIV, mode="stats")
     for _ in range(8):
@@ -537,7 +648,8 @@ def ld4_top_stats():
 
 
 GENERATORS = (ld4_top_impulse, ld4_top_frac, ld4_top_corners, ld4_top_resets, ld4_top_aborts,
-              ld4_top_regs, ld4_top_stats, ld4_top_unlock, ld4_top_status_poll)
+              ld4_top_regs, ld4_top_stats, ld4_top_unlock, ld4_top_status_poll, ld4_top_end_poll,
+              ld4_top_abort_publish)
 
 
 def main():

@@ -116,12 +116,14 @@ NUM_CHANNELS = 4
 NUM_PAIRS = 3
 CORR_ENTRIES = NUM_PAIRS * lm.NUM_LAGS  # CORR_INDEX 0..878
 INTERP_CLOCKS = 68  # ld4_interp done after the peak done (section 6.6)
-READY_CLOCK = 66  # ld4_interp ready, meas_ctrl's win_done: the measurement ends
+READY_CLOCK = 66  # ld4_interp ready, meas_ctrl's win_done (section 7)
 # Clocks of a period as edge phases, in the convention of loran_delay's model: the results
-# publish on PUBLISH, an abort pulse before it drops them; the measurement ends on READY.
+# publish on PUBLISH, an abort pulse before it drops them; meas_ctrl counts the window done
+# from the clock after READY, so a measurement whose record is complete ends on PUBLISH.
 PUBLISH = lm.PEAK_DONE + INTERP_CLOCKS
 READY = lm.PEAK_DONE + READY_CLOCK
 HAZARD_CLOCKS = 6  # outcome of a pulse this close to a measurement's end turns on one clock
+SHOW_DELAY = 1  # STATUS shows an accepted command from the edge after its write (section 8.2)
 REG_PHASE = lm.REG_PHASE
 QUIET_LOW, QUIET_HIGH = lm.SAMPLE_PHASE - 8, PUBLISH + 12  # no timed op in between but abort
 IDLE_MAX = 64  # idle clocks in a register visit: the visit stays clear of the next strobe
@@ -195,7 +197,9 @@ class Model:
         return len(self.x[0])
 
     # ---- one tagged sample -----------------------------------------------------------
-    def step(self, result_dropped=False):
+    def step(self, result_dropped=False, result_masked=False):
+        """One tagged sample. A window's end publishes its results unless `result_dropped`;
+        with `result_masked` STATUS shows RESULT_VALID 0 on the publish clock."""
         n = self.count()
         if n >= len(self.codes[0]):
             raise SystemExit(f"model: sample {n} is past the end of the waveform")
@@ -242,17 +246,25 @@ class Model:
             self.rec_meas, self.rec_valid = meas, True
             self.irq_status |= lm.IRQ_RECORD
         if n == trig + meas.window - 1 and not result_dropped:
-            self.publish(meas)
+            self.publish(meas, new=not result_masked)
         if meas.record_done and meas.result_done:
-            self.meas = None
-            if self.ctrl & lm.CTRL_AUTO_REARM:
-                self.meas = lm.Measurement(n + 1, self.holdoff, self.pretrig, self.window,
-                                           self.ch_en(), self.prime_start)
-                self.meas.sw_req = meas.sw_req
-                self.rec_valid = False
+            self.end_measurement(meas, n)
 
-    def publish(self, meas):
-        """The three correlations, peaks and interpolations of a window (sections 4.3, 6)."""
+    def end_measurement(self, meas, n):
+        """Record and results both done in sample n: the measurement ends (section 7; with the
+        record complete first, on the publish clock), straight into ARMED under AUTO_REARM."""
+        self.meas = None
+        if self.ctrl & lm.CTRL_AUTO_REARM:
+            self.meas = lm.Measurement(n + 1, self.holdoff, self.pretrig, self.window,
+                                       self.ch_en(), self.prime_start)
+            self.meas.sw_req = meas.sw_req
+            self.rec_valid = False
+
+    def publish(self, meas, new=True):
+        """The three correlations, peaks and interpolations of a window (sections 4.3, 6).
+        The result registers take the set; it is a new set (unread, overrun over an unread
+        one, RESULT cause, RESULT_VALID) only when `new`: STATUS shows RESULT_VALID on the
+        publish clock (section 8.5)."""
         meas.corr, meas.results = [], []
         for pair in range(1, NUM_PAIRS + 1):
             corr = lm.correlate(self.x[0], self.x[pair], meas.trig, meas.window)
@@ -262,10 +274,12 @@ class Model:
             meas.corr.append(corr)
             meas.results.append(result)
         meas.result_done = True
+        self.published = meas.results
+        if not new:
+            return
         if self.unread:
             self.sticky |= 1 << OVERRUN_BIT
         self.unread = True
-        self.published = meas.results
         self.done_meas, self.result_valid = meas, True
         self.irq_status |= lm.IRQ_RESULT
 
@@ -475,7 +489,11 @@ class Model:
                 if n == window_end and n >= record_end and (
                         min(abs(clock - READY), abs(clock - PUBLISH)) <= HAZARD_CLOCKS):
                     raise SystemExit("model: abort on the clocks of a measurement's end")
-            self.step(result_dropped=clock < PUBLISH)
+            # An abort pulse on the publish clock or later is too late to drop the publish;
+            # STATUS shows the ABORT from the edge after its write, so a write completing on
+            # ready's clock or the next leaves the publish with RESULT_VALID 0 (8.5).
+            self.step(result_dropped=clock < PUBLISH,
+                      result_masked=phase + SHOW_DELAY <= PUBLISH)
         self.command(lm.CTRL_ABORT, self.state() != lm.STATE_IDLE)
 
     # ---- the plan --------------------------------------------------------------------
@@ -567,8 +585,9 @@ class Model:
     def poll(self, n, phase, count):
         """STATUS read `count` times back to back from the edge of phase `phase` in period n,
         the period whose sweep ends the window: the words before and after the publish
-        (RESULT_VALID rises with the results, 2 clocks after ready, section 7), and the new
-        RESULT_LAG, which the bench reads after the first word with RESULT_VALID."""
+        (RESULT_VALID rises with the results, 2 clocks after ready, section 7; a measurement
+        whose record is complete ends on that clock too), and the new RESULT_LAG, which the
+        bench reads after the first word with RESULT_VALID."""
         self.check_time(n, phase, timed=True)
         self.reg_phase = False
         last = phase + 2 * (count + 1)
@@ -578,11 +597,13 @@ class Model:
         self.advance(n - 1)
         meas = self.meas
         self.step(result_dropped=True)
-        if (meas is None or meas is not self.meas or meas.trig is None or meas.record_done
+        if (meas is None or meas is not self.meas or meas.trig is None
                 or n != meas.trig + meas.window - 1):
-            raise SystemExit(f"model: no publish in sample {n} with the record still running")
+            raise SystemExit(f"model: no publish in sample {n} of the running measurement")
         before = self.status()
         self.publish(meas)
+        if meas.record_done:
+            self.end_measurement(meas, n)
         after = self.status()
         self.unread = False
         self.last_time = (n, last)

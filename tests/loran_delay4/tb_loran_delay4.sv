@@ -501,15 +501,24 @@ module tb_loran_delay4 #(
 
   // STATUS polled back to back around a publish in period n. Each word must be the model's
   // word before the publish if the read's setup phase ends before the publish edge, its word
-  // after it otherwise; RESULT_VALID never shows with the earlier result's OUT_OF_RANGE. The
-  // first word with RESULT_VALID is followed at once by a RESULT_LAG read of the new result.
+  // after it otherwise. Every word but the word before (which may hold a result kept by
+  // AUTO_REARM) that shows RESULT_VALID shows the new set's OUT_OF_RANGE, and the first such
+  // word is followed at once by a RESULT_LAG read of the new result. When the measurement
+  // ends in the poll (its record complete), the first word that shows it out of ACQUIRE shows
+  // RESULT_VALID and the new set's OUT_OF_RANGE with it.
   int poll_words = 0;
+  int poll_ends = 0;
 
   task automatic poll_status(input int n, input int count, input int publish_phase,
                              input logic [31:0] word_before, input logic [31:0] word_after,
                              input logic [31:0] exp_lag);
     bit lag_read;
+    bit end_seen;
+    bit ends;
     lag_read = 1'b0;
+    end_seen = 1'b0;
+    ends = word_before[`L4_STATUS_STATE_MSB:`L4_STATUS_STATE_LSB] == `L4_STATE_ACQUIRE &&
+        word_after[`L4_STATUS_STATE_MSB:`L4_STATUS_STATE_LSB] != `L4_STATE_ACQUIRE;
     for (int i = 0; i < count; i++) begin
       int setup_phase;
       logic [31:0] word, want;
@@ -517,13 +526,25 @@ module tb_loran_delay4 #(
       reg_read(`L4_REG_STATUS, word);
       poll_words++;
       want = setup_phase >= publish_phase ? word_after : word_before;
-      if (word[`L4_STATUS_RESULT_VALID] &&
+      if (word[`L4_STATUS_RESULT_VALID] && word !== word_before &&
           word[`L4_STATUS_OUT_OF_RANGE] !== word_after[`L4_STATUS_OUT_OF_RANGE])
         fail($sformatf(
              "STATUS %08h (setup phase %0d): RESULT_VALID with an earlier result's OUT_OF_RANGE",
              word,
              setup_phase
              ));
+      if (ends && !end_seen &&
+          word[`L4_STATUS_STATE_MSB:`L4_STATUS_STATE_LSB] != `L4_STATE_ACQUIRE) begin
+        end_seen = 1'b1;
+        if (!word[`L4_STATUS_RESULT_VALID] ||
+            word[`L4_STATUS_OUT_OF_RANGE] !== word_after[`L4_STATUS_OUT_OF_RANGE])
+          fail($sformatf(
+               "STATUS %08h (setup phase %0d): the first word out of ACQUIRE lacks %s",
+               word,
+               setup_phase,
+               "RESULT_VALID or the new set's OUT_OF_RANGE"
+               ));
+      end
       if (word !== want)
         fail($sformatf(
              "STATUS %08h (setup phase %0d of sample %0d), expected %08h (publish at %0d)",
@@ -533,12 +554,15 @@ module tb_loran_delay4 #(
              want,
              publish_phase
              ));
-      if (word[`L4_STATUS_RESULT_VALID] && !lag_read) begin
+      if (word[`L4_STATUS_RESULT_VALID] && word !== word_before && !lag_read) begin
         apb_expect(1'b0, `L4_REG_RESULT_LAG, 0, 0, 1'b0, exp_lag, "RESULT_LAG after RESULT_VALID");
         lag_read = 1'b1;
       end
     end
     if (!lag_read) fail($sformatf("no STATUS word with RESULT_VALID in the poll of sample %0d", n));
+    if (ends && !end_seen)
+      fail($sformatf("no STATUS word shows the measurement ended in the poll of sample %0d", n));
+    poll_ends += end_seen;
   endtask
 
   // ---- the plan ---------------------------------------------------------------------------
@@ -707,11 +731,13 @@ module tb_loran_delay4 #(
       fail("no measurement, access or poll checked");
     if (fail_count == 0)
       $display(
-          "PASS %0d measurements, %0d pairs, %0d plan accesses, %0d polled STATUS words",
+          "PASS %0d measurements, %0d pairs, %0d plan accesses, %0d polled STATUS words (%0d %s)",
           cases,
           pairs_checked,
           plan_accesses,
-          poll_words
+          poll_words,
+          poll_ends,
+          "measurement ends polled"
       );
     else $display("FAIL %0d failures", fail_count);
   endtask

@@ -32,9 +32,12 @@ $(eval $(call L4_TOP_TEST,ld4_top_aborts,768,600))
 # Eight noisy impulses with random fractional delays on fixed seeds: 24 pairs.
 $(eval $(call L4_TOP_TEST,ld4_top_stats,768,900))
 # The lock after ARM, ABORT and SOFT_RESET, access by access; STATUS polled on every clock
-# around four publishes.
+# around four publishes, and across three measurement ends on the publish clock; publishes
+# met by an ABORT after ready, with the result unread and read.
 $(eval $(call L4_TOP_TEST,ld4_top_unlock,768,300))
 $(eval $(call L4_TOP_TEST,ld4_top_status_poll,768,450))
+$(eval $(call L4_TOP_TEST,ld4_top_end_poll,768,450))
+$(eval $(call L4_TOP_TEST,ld4_top_abort_publish,768,450))
 
 # The tone case's record, dumped by the bench, checked through its spectrum.
 ld4_top_corners.post := $(L4_MODEL) $(L4_CASES)/ld4_top_corners.plan --fft .

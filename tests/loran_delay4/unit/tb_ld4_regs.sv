@@ -1,8 +1,8 @@
 // Unit bench for ld4_regs behind apb_reg_if, with meas_ctrl (reused unchanged) and bench stubs
 // of the datapath: reset values, RW and W1C with PSTRB, every refusal of the register page,
 // STATUS fields and aliases, pair blocks, CORR_INDEX over three pairs and its wrap, fetch wait
-// states, interrupts, the result overrun through each LAG alias, and the lock back to back
-// with ARM, ABORT and SOFT_RESET.
+// states, interrupts, the result overrun through each LAG alias, publishes met by ABORT, ARM
+// and SOFT_RESET around ready, and the lock back to back with ARM, ABORT and SOFT_RESET.
 `timescale 1ns / 1ps
 `include "loran_delay4_defs.vh"
 
@@ -1250,25 +1250,36 @@ module tb_ld4_regs;
     read_status(status);
     if (status[`L4_STATUS_RESULT_OVERRUN])
       fail("RESULT_OVERRUN: the set published on the soft-reset clock was left unread");
-    // A publish one clock before the soft-reset pulse is an ordinary one: it sets RESULT,
-    // which the soft reset keeps (sticky), while the set itself is cleared. One clock after
-    // the pulse it is a new publish: RESULT set and the set held.
+    // A publish one clock before the soft-reset pulse comes when STATUS already shows the soft
+    // reset (from the clock after its write): it counts for nothing although the set before it
+    // is unread (no RESULT, no overrun), and the pulse clears it. One clock after the pulse
+    // RESULT_VALID is 0 (no ready since): nothing either, but the registers take the set.
     foreach (publish_offset[i]) begin
       write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+      write_reg(`L4_REG_STATUS, 32'h1 << `L4_STATUS_RESULT_OVERRUN);
       tick(1);
       if (irq !== 1'b0) fail("irq high with IRQ_STATUS cleared before the soft reset");
+      irq_count_before = irq_high_clocks;
       new_results(results);
       soft_reset_near_publish(publish_offset[i], results);
       first_kept = 4'b0000;
       if (publish_offset[i] < 0) foreach (published[pair]) published[pair] = '{default: 0};
       tick(3);
-      expect_reg(`L4_REG_IRQ_STATUS, 32'h1 << `L4_IRQ_RESULT, $sformatf(
+      expect_reg(`L4_REG_IRQ_STATUS, 32'h0, $sformatf(
                  "IRQ_STATUS.RESULT from a publish %0d clock(s) from the soft-reset pulse",
                  publish_offset[i]
                  ), 32'h1 << `L4_IRQ_RESULT);
-      if (irq !== 1'b1)
+      if (irq !== 1'b0 || irq_high_clocks != irq_count_before)
         fail($sformatf(
-             "irq low with RESULT enabled after a publish %0d clock(s) from the soft-reset pulse",
+             "irq high for %0d clocks from a publish %0d clock(s) from the soft-reset pulse",
+             irq_high_clocks - irq_count_before,
+             publish_offset[i]
+             ));
+      read_status(status);
+      if (status[`L4_STATUS_RESULT_OVERRUN] || status[`L4_STATUS_RESULT_VALID])
+        fail($sformatf(
+             "STATUS 0x%08h after a publish %0d clock(s) from the soft-reset pulse",
+             status,
              publish_offset[i]
              ));
       check_pair_blocks($sformatf(
@@ -1277,6 +1288,159 @@ module tb_ld4_regs;
     end
     write_reg(`L4_REG_IRQ_STATUS, 32'hF);
     rw_write(`L4_REG_IRQ_ENABLE, 32'h0, 4'hF);
+  endtask
+
+  // A publish met by a command: the write completes `offset` clocks after ld4_interp's ready
+  // (0: on ready's clock, clock r), done comes on r + 2. STATUS shows the command from the
+  // clock after its write, meas_ctrl takes it then; the window counts as done from r + 1, so
+  // with the record complete the measurement ends on r + 2 and is in ACQUIRE up to r + 1. The
+  // publish is a new set only when STATUS shows RESULT_VALID on r + 2: then it raises RESULT,
+  // is unread, and sets RESULT_OVERRUN over an unread set; else it counts for nothing, but the
+  // registers take it (a soft reset clears them). The next ordinary set shows the unread state
+  // through RESULT_OVERRUN.
+  typedef enum int {
+    MET_NONE,
+    MET_ABORT,
+    MET_ARM,
+    MET_SOFT_RESET
+  } met_e;
+  int met_cases = 0;
+  int met_new = 0;
+
+  task automatic publish_met(input met_e command, input int offset, input bit record_complete,
+                             input bit prev_unread);
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [31:0] command_bits;
+    pair_result_t results[NumPairs];
+    bit err;
+    bit idle_at_publish;  // meas_ctrl IDLE on r + 2: the record was complete
+    bit taken;  // meas_ctrl acts on the command (on r + offset + 1)
+    bit shown_at_publish;  // STATUS shows the command on r + 2
+    bit counted;
+    bit ended;  // the measurement ended with its result (not aborted, reset or re-armed)
+    bit unread_after;
+    string what;
+    what = $sformatf("%s written %0d clock(s) after ready", command.name(), offset);
+    if (record_complete) what = {what, ", record complete"};
+    else what = {what, ", record running"};
+    if (prev_unread) what = {what, ", set before unread"};
+    else what = {what, ", set before read"};
+    // The expected outcome, from the rules above.
+    idle_at_publish = record_complete;
+    case (command)
+      MET_ABORT: taken = offset == 0 || (offset <= 2 && !record_complete);
+      MET_ARM: taken = offset >= 1 && record_complete;
+      MET_SOFT_RESET: taken = 1'b1;
+      default: taken = 1'b0;
+    endcase
+    shown_at_publish = taken && offset <= 1;
+    // An ABORT or soft reset taken on r + 1 clears meas_ctrl's RESULT_VALID before r + 2.
+    counted = command == MET_NONE || !shown_at_publish;
+    if (command == MET_ABORT && offset == 0) counted = 1'b0;
+    if (command == MET_SOFT_RESET && offset == 0) counted = 1'b0;
+    ended = !taken;
+    unread_after = command == MET_SOFT_RESET ? 1'b0 : (counted || prev_unread);
+    command_bits = command == MET_ABORT ? 32'h2 : command == MET_ARM ? 32'h1 : 32'h4;
+    if (idle_at_publish && !record_complete) fail("bench: inconsistent case");
+
+    // The set before: unread, or read through RESULT_LAG. Causes and sticky bits cleared.
+    new_results(results);
+    measurement(4'b0001, results);
+    if (!prev_unread) read_reg(`L4_REG_RESULT_LAG, data, err);
+    write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+    write_reg(`L4_REG_STATUS, 32'h1 << `L4_STATUS_RESULT_OVERRUN);
+
+    // The measurement up to ACQUIRE, its record complete or not, then ready and the command.
+    arm_to_wait_trig();
+    tagged_sample(4'b0000, 1'b1, 4'b0010);
+    first_kept = 4'b0010;
+    if (record_complete) begin
+      tick(3);
+      pulse_rec_done();
+    end
+    tick(2);
+    new_results(results);
+    fork
+      begin
+        tick(2);
+        publish(results);
+      end
+      if (command != MET_NONE) begin
+        tick(2 + offset - 1);
+        write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | command_bits);
+      end
+    join
+    tick(4);
+    if (command == MET_SOFT_RESET) begin
+      first_kept = 4'b0000;
+      foreach (published[pair]) published[pair] = '{default: 0};
+    end
+    // A measurement the command did not end runs on to its record.
+    if (!record_complete && ended) begin
+      read_status(status);
+      if (status[1:0] != `L4_STATE_ACQUIRE || !status[`L4_STATUS_RESULT_VALID])
+        fail($sformatf("%s: STATUS 0x%08h before the record completes", what, status));
+      pulse_rec_done();
+      tick(3);
+    end
+    // An ARM taken on the publish clock or after it starts a new measurement: ABORT it.
+    if (command == MET_ARM && taken) begin
+      read_status(status);
+      if (status[1:0] == `L4_STATE_IDLE || status[`L4_STATUS_RESULT_VALID])
+        fail($sformatf("%s: STATUS 0x%08h after the ARM", what, status));
+      write_reg(`L4_REG_CTRL, shadow[`L4_REG_CTRL] | 32'h2);
+      tick(3);
+    end
+
+    read_status(status);
+    if (status[1:0] != `L4_STATE_IDLE || status[`L4_STATUS_ARMED] ||
+        status[`L4_STATUS_RESULT_VALID] != ended || status[`L4_STATUS_RECORD_READY] != ended ||
+        status[`L4_STATUS_OUT_OF_RANGE] != (ended && (|res_oor)) ||
+        status[`L4_STATUS_RESULT_OVERRUN] != (counted && prev_unread))
+      fail($sformatf(
+           "%s: STATUS 0x%08h; expected IDLE, RESULT_VALID and RECORD_READY %b, RESULT_OVERRUN %b",
+           what,
+           status,
+           ended,
+           counted && prev_unread
+           ));
+    expect_reg(`L4_REG_IRQ_STATUS, 32'(counted) << `L4_IRQ_RESULT, $sformatf(
+               "%s: IRQ_STATUS.RESULT", what), 32'h1 << `L4_IRQ_RESULT);
+    // The registers hold the set (no LAG read yet: that would take the unread state).
+    expect_reg(`L4_REG_P1_VALUE, sext(published[0].value, 26), what);
+    expect_reg(`L4_REG_P2_FRAC, sext(published[1].frac, 25), what);
+    expect_reg(`L4_REG_P3_FLAGS, 32'({published[2].flat[0], published[2].oor[0]}), what);
+    // The unread state, through the overrun of the next ordinary set.
+    write_reg(`L4_REG_STATUS, 32'h1 << `L4_STATUS_RESULT_OVERRUN);
+    new_results(results);
+    measurement(4'b0001, results);
+    read_status(status);
+    if (status[`L4_STATUS_RESULT_OVERRUN] != unread_after)
+      fail($sformatf(
+           "%s: RESULT_OVERRUN %b from the next set, expected %b (a set left unread)",
+           what,
+           status[`L4_STATUS_RESULT_OVERRUN],
+           unread_after
+           ));
+    read_reg(`L4_REG_RESULT_LAG, data, err);
+    write_reg(`L4_REG_STATUS, 32'h1 << `L4_STATUS_RESULT_OVERRUN);
+    write_reg(`L4_REG_IRQ_STATUS, 32'hF);
+    met_cases++;
+    met_new += counted;
+  endtask
+
+  task automatic case_publish_met();
+    met_e commands[4] = '{MET_NONE, MET_ABORT, MET_ARM, MET_SOFT_RESET};
+    foreach (commands[c])
+      for (int offset = 0; offset <= 2; offset++)
+        for (int complete = 0; complete <= 1; complete++)
+          for (int unread = 0; unread <= 1; unread++)
+            if (commands[c] != MET_NONE || offset == 0)
+              publish_met(commands[c], offset, complete[0], unread[0]);
+    $display("ld4_regs_unit: %0d publishes met by a command, %0d of them new sets", met_cases,
+             met_new);
+    if (met_cases != 40) fail($sformatf("bench: %0d publish cases, expected 40", met_cases));
   endtask
 
   // The lock of THRESH, HOLDOFF, PRETRIG and WINDOW follows STATUS.ARMED from the clock after
@@ -1353,6 +1517,7 @@ module tb_ld4_regs;
     case_interrupts();
     case_auto_rearm();
     case_overrun();
+    case_publish_met();
     case_locks_after_commands();
     // Hard reset after all of it: every register back to its reset value (trig's baselines,
     // which LIVE shows, reset with it).
