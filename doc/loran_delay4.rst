@@ -569,11 +569,14 @@ period table of 4.2, against 299). The integer results are republished with the
 interpolated ones, so every result register of a pair changes on the same clock.
 
 ``ready`` leads ``done`` by 2 clocks as ``corr``'s ``win_done`` leads ``peak``'s ``done`` in
-``loran_delay``: ``meas_ctrl`` ends the measurement on ``ready``, and an ABORT that
-``meas_ctrl`` takes on the clock of ``ready`` or earlier reaches ``ld4_interp`` as an
-``abort`` pulse by clock 67 and stops the publish. So the race between ABORT and the end of
-a measurement resolves exactly as in ``loran_delay``: either the measurement ends with its
-results, or it is aborted and no result of it reaches the registers.
+``loran_delay``: ``meas_ctrl`` counts the window from the clock after ``ready`` and ends the
+measurement on the publish clock (with the record complete), and an ABORT that ``meas_ctrl``
+takes on the clock of ``ready`` or earlier reaches ``ld4_interp`` as an ``abort`` pulse by
+clock 67 and stops the publish. One taken on the clock after ``ready`` comes too late to stop
+it: the result registers take the set, but STATUS shows RESULT_VALID 0 and the set counts for
+nothing (8.5). So the race between ABORT and the end of a measurement resolves exactly as in
+``loran_delay``: either the measurement ends with its results, or it is aborted and no
+result of it is shown valid.
 
 6.7 Abort, soft reset, overlap
 ------------------------------
@@ -995,6 +998,13 @@ ld4_top_status_poll    STATUS polled back to back from an even and an odd clock 
                        publishes alternating lag +146 and lag 0: no word shows RESULT_VALID
                        with an earlier set's OUT_OF_RANGE; RESULT_LAG read right after the
                        first RESULT_VALID word is the new one
+ld4_top_end_poll       records that complete before the window (PRETRIG 2041, WINDOW 8),
+                       STATUS polled across three ends (into ARMED under AUTO_REARM, into
+                       IDLE with the earlier result kept, into IDLE from an odd clock): the
+                       first word out of ACQUIRE shows RESULT_VALID and the new set's flag
+ld4_top_abort_publish  ABORT writes on ready's clock and the clock after, the record still
+                       running, the previous set unread and read: no RESULT cause, no
+                       overrun, the overrun of a later set as 8.5 gives it
 =====================  ======================================================================
 
 12.2 Checkers
@@ -1015,15 +1025,21 @@ ld4_interp_chk      ``done`` exactly 68 clocks and ``ready`` exactly 66 clocks a
                     always the rounded L x NS_PER_SAMPLE / 2^16 of 6.5
 loran_delay4_chk    the three ``peak`` ``done`` pulses on one clock; ``meas_ctrl``'s
                     ``win_done`` is ``ld4_interp``'s ``ready``, which comes only in ACQUIRE;
-                    RESULT_VALID rises only after ``ready``; publish at most 80 clocks
-                    after ``corr``'s last write-back, and one for every window not cut by
-                    abort or soft reset; ``m_adc_start`` period exactly SAMPLE_DIV
+                    RESULT_VALID rises only on the publish clock, 2 clocks after
+                    ``ready``; on the clock after ``ready`` still ACQUIRE (unless an abort
+                    or soft reset), a measurement ended by its window ends on the publish
+                    clock or later with RESULT_VALID, and RECORD_READY never rises without
+                    RESULT_VALID; publish at most 80 clocks after ``corr``'s last
+                    write-back, and one for every window not cut by abort or soft reset;
+                    ``m_adc_start`` period exactly SAMPLE_DIV
 ld4_regs_chk        the refusal decision of every setup phase equal to the rules of 8.4
                     (written from the map, with "armed" and the ABORT and SOFT_RESET
                     windows of 8.4);
                     commands exactly those of the accepted CTRL write; locked registers
-                    stable while armed; RESULT_OVERRUN set by, and only by, a publish over
-                    an unread set (8.5); ``irq`` the registered OR of the enabled causes
+                    stable while armed; STATUS.ARMED and STATUS.RESULT_VALID equal to the
+                    rules' view on every clock; a publish a new set only with RESULT_VALID
+                    shown: RESULT_OVERRUN, the unread state and the RESULT cause follow
+                    only new sets (8.5); ``irq`` the registered OR of the enabled causes
 unit checkers at    ``adc_if_chk``, ``trig_chk``, ``capbuf_chk``, ``corr_chk``, ``peak_chk``,
 the new parameters  ``meas_ctrl_chk`` and ``apb_slave_chk`` bound to this top's instances, at
                     their widths: the same properties for every channel and lane; in

@@ -764,13 +764,11 @@ branch, inserted the same three and built the same tree, so it was not taken fur
 Hold on the port paths. With the earliest arrivals of section 13 (inputs at the clock edge,
 on-chip receivers holding 0.2 ns), every input path reaches its first flop with no clock
 latency on the launch side, against the register tree's 0.4 to 0.8 ns at the capture side:
-global route finds 1,127 hold endpoints before repair, and the repair at the 0.4 ns
-margin inserts 436 hold buffers (11 % of the cell area).
-No input reaches a macro pin without a flop: the correlator readback request is registered
-(section 7), like the record's. Worst hold slack after routing, fast corner, on the extracted
-parasitics: +0.215 ns to an output (``irq``), +0.575 ns from an input
-(``s_apb_*`` to ``u_apb_regs.sel_reg``), +0.241 ns at a macro pin (``A_ADDR`` of the odd
-accumulator bank). The hold buffers sit on the APB inputs' setup paths too: the worst setup
-slack at the slow corner is +4.839 ns, from ``s_apb_paddr`` to PRDATA's flops (``make pnr``,
-which ends with ``make pnr-report``: worst slack per corner, and worst hold from the inputs,
-to the outputs and at the macro pins).
+global route finds 1,140 hold endpoints before repair, and the repair at the 0.4 ns margin
+inserts 52 hold buffers and resizes 14 cells. No input reaches a macro pin without a flop:
+the correlator readback request is registered (section 7), like the record's. Worst hold
+slack after routing, fast corner, on the extracted parasitics: +0.203 ns to an output
+(``s_apb_prdata``), +0.545 ns from an input (to ``u_apb_regs``' HOLDOFF flops), +0.266 ns at
+a macro pin (``A_MEN`` of the odd accumulator bank). The worst setup slack at the slow
+corner is +5.055 ns, on an APB input path (``s_apb_paddr`` to PRDATA's flops) (``make pnr``, which ends with ``make pnr-report``: worst
+slack per corner, and worst hold from the inputs, to the outputs and at the macro pins).

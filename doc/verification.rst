@@ -40,7 +40,12 @@ capbuf_unit         record contents against a model for random PRETRIG and trigg
                     abort and soft reset leave no record
 meas_ctrl_unit      every transition of the state table; HOLDOFF, PRETRIG and priming
                     conditions in each order; ARM while armed; ABORT; soft reset; auto re-arm
-                    with ``result_valid`` kept
+                    with ``result_valid`` kept; ``result_valid`` 2 clocks after ``win_done``
+                    and the end of ACQUIRE with the record done before, on, one and four
+                    clocks after the window, every command on the ``win_done`` clock and the
+                    clock after
+meas_ctrl_trig\_    a ``win_done`` or a ``rec_done`` on the trigger clock, the other a few
+clock               clocks later: the measurement ends
 meas_ctrl_holdoff   HOLDOFF = 65535: trigger enabled after exactly 65535 samples, and the
                     count saturated at 65535 while the history is not primed; two counts of
                     26 M clocks at the 400-clock spacing (the slowest unit test)
@@ -53,8 +58,11 @@ apb_regs_unit       reset values; RW and W1C with PSTRB per lane; every PSLVERR 
                     to back with an accepted ARM (held result, TRIGGERED, record ready), an
                     ARM ignored in each armed state and a SOFT_RESET; BUF_DATA and
                     CORR_DATA back to back with either (refused), RESULT_LAG and TRIG_TIME
-                    back to back with SOFT_RESET (the values before it); APB protocol
-                    checker bound
+                    back to back with SOFT_RESET (the values before it); a locked-register
+                    write back to back with SOFT_RESET (each state), an ABORT that meets a
+                    measurement (accepted) and ARM (refused); a publish shown valid or met
+                    by an ABORT, ARM or soft reset: RESULT cause, unread, overrun; APB
+                    protocol checker bound
 ==================  ==========================================================================
 
 2. Top-level tests
@@ -82,6 +90,17 @@ top_stats           fixed-seed run of 40 noisy impulse pairs: share of cases who
                     at SAMPLE_DIV = 768, the shortest legal period, to fit its 40
                     measurements (the sample stream the lags come from is the same)
 top_regs            every PSLVERR rule of the register map through the top level
+top_softreset_b2b   ARM from reset, ten idle clocks, SOFT_RESET, then THRESH, HOLDOFF,
+                    PRETRIG and WINDOW writes back to back with it: accepted, read back
+top_result_publish  STATUS polled back to back from an even and an odd clock across a
+                    publish at lag +146 and one at lag 0: no word shows RESULT_VALID with
+                    the other result's OUT_OF_RANGE; RESULT_LAG read right after is new
+top_end_publish,    records that complete before the window, STATUS polled across the end
+top_end_rearm       (to IDLE; under AUTO_REARM with the previous result's opposite flag
+                    held): the first word that shows the end shows the new result
+top_publish_met     ABORT writes completing on the ``win_done`` clock and the clock after,
+                    a SOFT_RESET whose pulse meets the publish, the previous result unread
+                    and read: no RESULT cause, no overrun from the publish they meet
 abort_race          ABORT completing on each clock around a software trigger's tagged sample
                     (trigger stopped or tagged, never a result or record); a record that
                     completes before its window (PRETRIG 1500, W 600): record, 293 values
@@ -128,7 +147,14 @@ corr_chk            each lag written exactly once per sample in a window, in ord
 peak_chk            results stable except on ``done``; lag within -146..+146; OOR iff lag is
                     at an end
 meas_ctrl_chk       legal states and transitions only; trigger enable only in WAIT_TRIG;
-                    samples-since-ARM count saturating at 65535
+                    samples-since-ARM count saturating at 65535; ``result_valid`` rises
+                    exactly 2 clocks after a ``win_done`` in ACQUIRE not met by a command;
+                    ACQUIRE ends, with ``meas_done``, on the clock after window (from the
+                    clock after ``win_done``) and record are both done
+apb_regs_rules_chk  every refusal rule, "armed" as STATUS.ARMED; IRQ_STATUS.RESULT, the
+                    unread state and RESULT_OVERRUN against a model of the register map
+loran_delay_chk     (cross-unit) RESULT_VALID rises on ``pk_done``; a measurement ended by
+                    its window ends no earlier than ``pk_done``, with RESULT_VALID
 apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the access phase,
                     address and controls stable while waiting, bounded wait states, PSLVERR
                     only with PREADY
@@ -152,9 +178,12 @@ trig        at most one trigger per arm; none without ``trig_enable``
 corr        every lag written back exactly once per sample in a window, in order;
             never a read and a write on one bank
 apb_regs    APB handshake: PSLVERR only with PREADY in the access phase, at most 3
-            wait states, PRDATA 0 on errors, refused writes have no effect
+            wait states, PRDATA 0 on errors, refused writes have no effect; a
+            WINDOW write back to back with SOFT_RESET taken; result events only
+            with RESULT_VALID shown
 meas_ctrl   samples-since-ARM count saturating at 65535 (never wraps); trigger
-            enabled exactly when HOLDOFF, PRETRIG and priming are met
+            enabled exactly when HOLDOFF, PRETRIG and priming are met;
+            ``result_valid`` on the publish clock; the end of ACQUIRE
 ==========  ===================================================================
 
 5. Coverage

@@ -18,8 +18,8 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | capbuf | capbuf, sram_1p_1024x16 | every write at the modelled pointer; none at the record start after the trigger sample (no overrun); exactly 2048 - PRETRIG writes from the trigger on, then capture stops, `rec_done`, `rec_valid`; record index i reads start + i | PRETRIG stable while capturing; ARM only while not capturing | smtbmc yices, k-induction, depth 4 | proven (about 3 s) |
 | trig | trig | at most one trigger per ARM (or soft reset); none for a sample that entered without `trig_enable`; every trigger has a cause on an enabled channel or the software request | samples at least 400 clocks apart; all else free | smtbmc yices, k-induction, depth 6 | proven (about 2 s) |
 | corr | corr, SRAM wrappers | in a window, each sample's sweep writes back lags 0..292 once each, in order, on consecutive clocks, the first under 16 clocks after the strobe, all before the next sample; `busy`, `win_done`, `primed` and the peak stream as modelled; lag kk written at kk / 2 of its parity bank; never two accesses to one bank on a clock | samples at least 400 clocks apart; WINDOW 1..1024; readback only while not busy | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
-| apb_regs | apb_regs | PSLVERR only with PREADY in an access phase; PREADY low only in an access; at most 3 wait states; PRDATA 0 on an error or a write; unmapped or unaligned addresses and WINDOW writes while armed or out of range are refused; a configuration register changes and a command issues only after an accepted write to it | APB4 master rules (setup then access, stable while waiting); readback answered once, 1 to 3 clocks after the request | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
-| meas_ctrl | meas_ctrl | while ARMED the samples-since-ARM count equals the specification's, saturating at 65535 (a count at 65535 stays there); ARMED moves to WAIT_TRIG only once HOLDOFF, PRETRIG and priming are met, and on the next clock once they are unless ABORT or SOFT_RESET acts | all inputs free, hard reset at any time | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
+| apb_regs | apb_regs | PSLVERR only with PREADY in an access phase; PREADY low only in an access; at most 3 wait states; PRDATA 0 on an error or a write; unmapped or unaligned addresses and WINDOW writes while armed or out of range are refused; a WINDOW write back to back with a SOFT_RESET write is taken; a configuration register changes and a command issues only after an accepted write to it; IRQ_STATUS.RESULT, the unread state and RESULT_OVERRUN follow a publish only when STATUS shows RESULT_VALID on its clock | APB4 master rules (setup then access, stable while waiting); readback answered once, 1 to 3 clocks after the request; meas_ctrl's contract: its soft-reset pulse and IDLE on the clock after a soft-reset command, `result_valid` 0 after an ARM, ABORT or soft reset it takes | smtbmc yices, k-induction, depth 4 | proven |
+| meas_ctrl | meas_ctrl | while ARMED the samples-since-ARM count equals the specification's, saturating at 65535 (a count at 65535 stays there); ARMED moves to WAIT_TRIG only once HOLDOFF, PRETRIG and priming are met, and on the next clock once they are unless ABORT or SOFT_RESET acts; `result_valid` rises exactly two clocks after a win_done in ACQUIRE with no soft reset, ABORT or ARM taken on those clocks; ACQUIRE ends, with `meas_done`, exactly on the clock after the window (counted from the clock after its win_done) and the record are both done | all inputs free but one: win_done never on the clock of a tagged sample (corr gives it 300 clocks after a strobe; the trigger-clock case is meas_ctrl_trig_clock's), hard reset at any time | smtbmc yices, k-induction, depth 4 | proven |
 | sync_fifo | sync_fifo (shared) | level against a counting model, empty and full flags, pointer distance, a push into a full FIFO dropped, a pop of an empty one ignored, flush, word order | push, pop and clear free | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
 | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2 | pdm_rx timing unit and frame sequencer | `m_pdm_clk` high exactly in phases 0 .. DIV/2 - 1; requests served at period boundaries; one `m_valid` per output period, exactly R x DIV x D clocks apart, none while stopped (doc/pdm_rx.rst section 11.3) | DIV and R fixed per proof (16/71, 16/32, 8/32, 16/32 with two lines), all else free | smtbmc yices, k-induction, depth 4 | proven (1 to 2 s each) |
 | pdm_cadence_gen | pdm_rx timing unit and frame sequencer | the same model for every legal DIV, R and D | all settings free | smtbmc yices, k-induction | proven (about 100 s) |
