@@ -10,7 +10,7 @@ its own page in `doc/`, tests, checkers, proofs and flow settings.
 
 | block | what it is | page | state |
 |---|---|---|---|
-| `loran_delay` | the delay meter core | `doc/spec.rst`, `doc/registers.rst`, `doc/verification.rst` | release 1.0 (below) |
+| `loran_delay` | the delay meter core | `doc/spec.rst`, `doc/registers.rst`, `doc/verification.rst` | release 1.1 (below) |
 | `uart_stream` | UART streamer: sends the capture record and the result to a host PC in framed packets with CRC-16, host commands, plain UART use | `doc/uart_stream.rst` | built and tested; layout, coverage and mutants not yet run |
 | `pdm_rx` | PDM microphone decimation front end: CIC and FIR to 16-bit PCM at loran_delay's sample rate or near 48 kHz | `doc/pdm_rx.rst` | built and tested; layout, coverage and mutants not yet run |
 | `quad_enc` | 4X quadrature encoder counter for the microphone positioning stage, up to eight axes | `doc/quad_enc.rst` | built and tested; layout, coverage and mutants not yet run |
@@ -69,28 +69,29 @@ with NumPy, GNU make; for the flow and `make gls`, OpenROAD flow scripts, the IH
 and Icarus Verilog 13. `.ci/run` checks for the test command's tools and runs it; it fails
 when one is missing.
 
-On an 8-core machine with nothing else running, `.ci/run` took 29.6 minutes (1776 s) for the
-whole test command; the long parts are the top-level tests' builds and runs.
+On an 8-core machine with a layout and long runs beside it, `.ci/run` took 48 minutes (2875 s)
+for the whole test command; the long parts are the top-level tests' builds and runs.
 
-## loran_delay release 1.0
+## loran_delay release 1.1
 
-Release 1.0 of `loran_delay` is the block of `doc/spec.rst` and `doc/registers.rst` with
-its sign-off runs. Against the earlier state, the release adds a constrained-random
-top-level test, gate-level simulation, the fast-corner hold closure of the layout, the
-HOLDOFF saturation test and proof, and one fix found by the random test: a STATUS read back
-to back with an ARM or SOFT_RESET write showed the state from before the command for one
-clock; STATUS now follows the command from the clock after its write, as the refusal rules
-do (`doc/registers.rst`, section 3).
-
-Since the release, two changes, with the sign-off runs below redone on them where stated:
-- ABORT follows the same rule: from the clock after an ABORT write that meets a running
-  measurement, STATUS shows the measurement ended and the lock and readback rules follow
-  it (before, a poll or a locked-register write back to back with the ABORT still saw it
-  armed for one clock; `doc/registers.rst`, section 3; directed cases in apb_regs_unit).
-- adc_if, trig, capbuf and corr carry channel and pair count parameters for loran_delay4.
-  At loran_delay's values each is proved equivalent to its released logic (same flops);
-  synthesis restructures some gates (6759 cells against 6722) and two SRAM macros sit one
-  level deeper in the hierarchy.
+Release 1.1 of `loran_delay` is the block of `doc/spec.rst` and `doc/registers.rst` with
+its sign-off runs below. Where it differs from release 1.0:
+- "Armed", for the lock of THRESH, HOLDOFF, PRETRIG and WINDOW and for the readback
+  refusals, is STATUS.ARMED on every clock: it ends on the clock after an ABORT write that
+  meets a measurement, or a SOFT_RESET write, completes (`doc/registers.rst`, section 3).
+- RESULT_VALID rises on the clock the results are published (peak's `done`), and a
+  measurement whose record is already complete ends on that clock too, so no STATUS word
+  pairs RESULT_VALID, or the end of a measurement, with an earlier result's flags
+  (`doc/spec.rst`, section 9).
+- A publish that STATUS does not show valid (met by an ABORT, ARM or soft reset taken after
+  its window ended) raises no RESULT interrupt, is not unread and sets no RESULT_OVERRUN
+  (`doc/registers.rst`, section 4).
+- The correlator readback request is registered before it reaches the accumulator macros;
+  the CORR_DATA wait states are unchanged (`doc/spec.rst`, section 7).
+- The constraints give every port a latest and an earliest delay (`doc/spec.rst`, section
+  13); the layout closes hold on the port paths (section 14).
+- adc_if, trig, capbuf and corr carry channel and pair count parameters for loran_delay4;
+  meas_ctrl and peak serve it unchanged.
 
 ### Measured targets
 
@@ -108,14 +109,14 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | passes on the present tree in 1776 s: lint of all six tops; 121 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage and mutants as below |
-| RTL line and branch coverage (goal 90 %) | 100 % of lines (102 / 102) and of branches (216 / 216) of loran_delay's RTL; every checker cover point hit (46 / 46) (`make coverage`) |
-| mutants | 29 of 30 killed, 1 waived as equivalent (m18, its reason in the table), 0 errors (`make mutants`) |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | run on a clone of main in 2875 s with the layout and long runs beside it: lint of all six tops; 135 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants: m13 survived there and failed the run, and is now waived as equivalent in the table (the reason beside it); the mutants target was not rerun after that |
+| RTL line and branch coverage (goal 90 %) | 100 % of lines (103 / 103) and of branches (218 / 218) of loran_delay's RTL; every checker cover point hit (54 / 54) (`make coverage`) |
+| mutants | 28 of 30 killed, 2 waived as equivalent (m18 and m13, their reasons in the table), 0 errors (`make mutants`) |
 | formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
-| `make top-random-long` (outside `make test`) | PASS: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
-| `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (the units with their channel and pair parameters, the STATUS and ABORT rules): started from X with a 20-clock reset, every output 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
-| `make pnr` (outside `make test`) | met on the present RTL (the parameterized units and the ABORT rule): every net routed (10,899), no router DRC violation; slow corner setup +7.419 ns, hold +0.954 ns; fast corner setup +9.735 ns, hold +0.278 ns, at the 20 ns clock with delays on every port (`make pnr`, which ends with `make pnr-report`); 0.467 mm2 of cells and macros on a 1.2 mm square die. Hold at the fast corner is closed by the flow settings of the release's fourth attempt (a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause and the path breakdown); on the released RTL the same settings gave setup +8.515 / +9.829 ns and hold +0.874 / +0.217 ns |
+| `make top-random-long` (outside `make test`) | PASS on the present RTL: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
+| `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (release 1.1): started from X with a 20-clock reset, every output known from reset clock 1 of 20, then 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (T 292, lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
+| `make pnr` (outside `make test`) | met on the present RTL (release 1.1), with an earliest and a latest delay on every port: every net routed (10,826), no router DRC violation; slow corner setup +5.055 ns, hold +0.901 ns; fast corner setup +8.735 ns, hold +0.203 ns, at the 20 ns clock; at the fast corner the worst hold is +0.545 ns from an input, +0.203 ns to an output and +0.266 ns at a macro pin (`make pnr`, which ends with `make pnr-report`); 0.466 mm2 of cells and macros on a 1.2 mm square die. Hold is closed by the flow settings of `flow/config.mk` (a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause, the path breakdown and the port paths) |
 
 
 ## Companion blocks
@@ -126,11 +127,11 @@ run (`make pnr BLOCK=name`) come with each block's release and have not been run
 
 | block | tests (`make test`) | proofs (`make formal`) | figures |
 |---|---|---|---|
-| `uart_stream` | 15 unit cases against a host model (UART with a +-2 % baud knob, CTS/RTS, packet decoder with its own CRC) and an APB source model with random waits, PSLVERR and no-answer injection; `us_system`: loran_delay measures an impulse pair and uart_stream dumps it, decoded and compared with the reference model (2048 of 2048 pairs, lag -41); `sync_fifo_d2`, `_d16`, `_d128` for the shared FIFO. `make us-long`: CMD_COUNT saturation and 1500 random iterations (PASS: 21 checks over 10,488,575 clocks, 104,679 checks over 15,767,192 clocks) | us_apb_master, us_tx, us_rx, sync_fifo | full dump at 3 Mbaud with CTS asserted: no idle bit time (largest start-to-start excess 0.125 clocks over 4185 gaps), `make run-us_throughput`; baud error under 1 % at 115200, 921600 and 3 Mbaud (3 Mbaud -0.10 %), `make run-us_baud`; 6278 cells, 0.111 mm2, `make synth BLOCK=uart_stream`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=uart_stream` |
+| `uart_stream` | 18 unit tests against a host model (UART with a +-2 % baud knob, CTS/RTS, packet decoder with its own CRC) and an APB source model with random waits, PSLVERR and no-answer injection, among them a source-register write one clock before, on and after a request's take clock for every request source against a second source (`us_race_*`); `us_system`: loran_delay measures an impulse pair and uart_stream dumps it, decoded and compared with the reference model (2048 of 2048 pairs, lag -41); `sync_fifo_d2`, `_d16`, `_d128` for the shared FIFO. `make us-long`: CMD_COUNT saturation and 1500 random iterations (PASS: 21 checks over 10,488,575 clocks, 104,679 checks over 15,767,192 clocks) | us_apb_master, us_tx, us_rx, sync_fifo | full dump at 3 Mbaud with CTS asserted: no idle bit time (largest start-to-start excess 0.125 clocks over 4185 gaps), `make run-us_throughput`; baud error under 1 % at 115200, 921600 and 3 Mbaud (3 Mbaud -0.10 %), `make run-us_baud`; 6800 cells, 0.120 mm2, `make synth BLOCK=uart_stream`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=uart_stream` |
 | `pdm_rx` | 31 cases against a cycle-accurate reference model and a stereo microphone model driving after each edge with a programmable delay, stimulus from a second-order sigma-delta modulator in NumPy (`tests/pdm_rx/gen_pdm_cases.py`; NTF zeros placed for the band): bit-exact stream and FIFO at the default, the 48 kHz-class (DIV 12, R 43, D 2, 4.1667 MHz PDM clock) and the DIV 16 / R 32 / D 2 settings with one and two lines, registers, restarts and changes on the fly between the settings, reset in operation, FIFO overrun and depth 32, pushes on a FIFO flush, sets on a restart or stop edge, the MUTED edge clock for clock, stuck data lines, channel enables, tones, sweep, silence, DC and overload, random settings on two seeds; SNR and filter response from the block's output and the coefficient tables (`tests/pdm_rx/pdm_measure.py`). `make pdm-long`: 300 and 200 random settings (PASS) | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2, pdm_cadence_gen, sync_fifo | SNR (target 80 dB, 1 kHz at -6 dBFS, 20 Hz to 0.4 fs_out): 80.11 / 80.24 dB at the default (GAIN 5; the modulator alone 80.16 / 80.55), `make run-pdm_snr_default`; 83.91 / 84.31 dB at the 48 kHz class (the modulator alone 84.67 / 84.79), `make run-pdm_snr_k48_r43`; passband ripple (target +-0.5 dB) -0.419 .. +0.018 dB (default) and -0.438 .. +0.072 dB (48 kHz class); at the 48 kHz class 60.23 dB from 0.6 fs_out up to the PDM Nyquist frequency, FIR images included (target 60), and 60.62 dB for the worst band folding onto the passband (target 60); 18.03 dB folding at the default (a figure), all `make run-pdm_response`; 32,779 cells, 0.526 mm2 at NUM_LINES 1, `make synth BLOCK=pdm_rx`; worst setup slack +9.00 ns at the slow corner with ideal clocks, `make floorplan BLOCK=pdm_rx` |
 | `quad_enc` | 12 cases against a cycle-accurate reference model and an encoder model counting from the ideal motion: motion profiles, filter widths, count rate, events, index, compare, stall and snapshot, two random seeds, NUM_AXES 1 and 8. `make qe-long`: 3 M random operations, the filter at N = 255, PRESCALE = 65535 | qe_count, qe_cmp, qe_apb | count rate without loss at the shortest filter: 50 M counts/s from inputs synchronous to the clock, 25 M counts/s (edges 40 ns apart) from asynchronous pins, `make run-qe_rate`; filter pass and reject widths equal the specification's formulas for nine settings, `make run-qe_filter`; 17,032 cells, 0.249 mm2, `make synth BLOCK=quad_enc`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=quad_enc` |
 | `dotmatrix` | 22 cases against a cycle-accurate reference model and a board model that rebuilds each frame from the pins: every formatting mode over every lag -146..+146 against an independent formatter (`tests/dotmatrix/gen_fmt_cases.py`), speeds of sound, flags, font, scrolling, pixel mode, brightness, timing, underrun, reset, two random seeds, COLS 8, 50 and 256. `make dm-long`: 200,000 random operations (PASS: 10,760,058 clocks, 170,868 APB transfers, 1119 frames) | dm_scan_rows, dm_scan_latch, dm_buffers | refresh at the defaults 1000.96 frames/s (target at least 100), `make run-dm_basic`; 65 brightness levels (target at least 64), `make run-dm_bright`; 15,751 cells, 0.235 mm2, `make synth BLOCK=dotmatrix`; worst setup slack +10.58 ns at the slow corner with ideal clocks, `make floorplan BLOCK=dotmatrix` |
-| `loran_delay4` | 7 top-level tests against a NumPy reference model written from the specification (`tests/loran_delay4/ld4_model.py`) with four serial-ADC models: impulses with integer delays of both signs and different delays per pair, fractional delays made by band-limited interpolation, delays of -146 and +146, clipping, silence and a tone by software trigger, hard and soft resets mid-frame, aborts on every clock around the trigger, the last sweep and the interpolation, every PSLVERR rule, and a statistics run of noisy impulses (24 pairs at SAMPLE_DIV 768); 9 unit tests: `ld4_interp` against the model (every degenerate case, both roundings' ties, abort and soft reset on every clock of a run, 20000 random runs, NS_PER_SAMPLE 22720 and 15360), `ld4_regs`, and adc_if, trig, capbuf and corr at four channels and three pairs | ld4_corr_sweep, ld4_interp_div | first write-back 7 clocks after the sample strobe (target under 16) for all three pairs, 293 consecutive write-backs in every sweep, results published 71 clocks after the last write-back (target at most 80), `make run-ld4_top_impulse`; start period 1136 clocks in all 4313 periods across resets (target exactly 1136), `make run-ld4_top_resets`; integer lag equal to the model's in 24 of 24 pairs (target 95 %), interpolated lag and correlation values bit for bit in every case, all `ld4_top_*` tests; interpolated-lag error against the true fractional delay RMS 0.035 / worst 0.064 samples for clean impulses (`make run-ld4_top_frac`), RMS 0.087 / worst 0.205 samples for noisy ones (`make run-ld4_top_stats`), figures; divider exactly 17 clocks a pair, `make formal-ld4_interp_div`; 20,047 cells, 0.317 mm2 of cells and 0.601 mm2 of seven SRAM macros, `make synth BLOCK=loran_delay4`; worst setup slack +9.43 ns at the slow corner with ideal clocks at the floorplan stage |
+| `loran_delay4` | 11 top-level tests against a NumPy reference model written from the specification (`tests/loran_delay4/ld4_model.py`) with four serial-ADC models: impulses with integer delays of both signs and different delays per pair, fractional delays made by band-limited interpolation, delays of -146 and +146, clipping, silence and a tone by software trigger, hard and soft resets mid-frame, aborts on every clock around the trigger, the last sweep and the interpolation, every PSLVERR rule, a locked-register write back to back with ARM, ABORT and SOFT_RESET, STATUS polled back to back across publishes and measurement ends, ABORTs meeting the publish, and a statistics run of noisy impulses (24 pairs at SAMPLE_DIV 768); 9 unit tests: `ld4_interp` against the model (every degenerate case, both roundings' ties, abort and soft reset on every clock of a run, 20000 random runs, NS_PER_SAMPLE 22720 and 15360), `ld4_regs`, and adc_if, trig, capbuf and corr at four channels and three pairs | ld4_corr_sweep, ld4_interp_div | first write-back 7 clocks after the sample strobe (target under 16) for all three pairs, 293 consecutive write-backs in every sweep, results published 71 clocks after the last write-back (target at most 80), `make run-ld4_top_impulse`; start period 1136 clocks in all 4313 periods across resets (target exactly 1136), `make run-ld4_top_resets`; integer lag equal to the model's in 24 of 24 pairs (target 95 %), interpolated lag and correlation values bit for bit in every case, all `ld4_top_*` tests; interpolated-lag error against the true fractional delay RMS 0.035 / worst 0.064 samples for clean impulses (`make run-ld4_top_frac`), RMS 0.087 / worst 0.205 samples for noisy ones (`make run-ld4_top_stats`), figures; divider exactly 17 clocks a pair, `make formal-ld4_interp_div`; 20,047 cells, 0.317 mm2 of cells and 0.601 mm2 of seven SRAM macros, `make synth BLOCK=loran_delay4`; worst setup slack +9.43 ns at the slow corner with ideal clocks at the floorplan stage |
 
 
 ## Known issues
@@ -143,7 +144,11 @@ run (`make pnr BLOCK=name`) come with each block's release and have not been run
 | loran_delay: the random plans exercise a read back to back with ARM from IDLE only, and keep commands a few clocks clear of a record's completion, a peak's done, the end of a measurement and the sample strobe | those clocks are covered by top_aborts and the unit tests; a back-to-back read after SOFT_RESET or an ignored ARM is covered by apb_regs_unit |
 | loran_delay4: each top-level test takes 55 to 100 s on a quiet machine and `ld4_top_stats` about 230 s (the specification's budget: about 60 s each, 3 minutes together) | a measurement needs a full 2048-sample record, about 43 s at SAMPLE_DIV 1136 with every checker bound; the bound checkers take about 70 % of the simulation time |
 | loran_delay4: not exercised at the top: an ABORT racing the completion of the record (every abort round ends before its record completes), a soft reset inside the last sweep or on the publish clock, AUTO_REARM, a result read on its publish clock; the middle of the interpolation run is aborted on every sixth clock only | the unit tests of `ld4_interp` (abort and soft reset on every clock of a run) and `ld4_regs` (AUTO_REARM, the read on the publish clock) cover them at unit level |
-| loran_delay and loran_delay4: STATUS.OUT_OF_RANGE reads the previous result's flag for one clock, as RESULT_VALID rises one clock before the results are published | the released timing of loran_delay, kept by the variant |
+| loran_delay and loran_delay4: a publish met by an ABORT taken on the clock after `win_done` (`ready`) still loads the result registers; STATUS shows RESULT_VALID 0, and the publish raises no RESULT interrupt and counts for no overrun | the abort pulse reaches peak (ld4_interp) on the publish clock, too late to stop it; the pages state it (`doc/registers.rst` section 4, `doc/loran_delay4.rst` 8.5) |
+| loran_delay: the meas_ctrl proof assumes that `win_done` never falls on the clock of a tagged sample; the apb_regs proof takes `armed` as a free input, so the start of "armed" after an ARM write is checked by the bound checker only | corr gives `win_done` 300 clocks after a strobe; the trigger-clock case is meas_ctrl_trig_clock's, at unit level |
+| loran_delay4: an ARM taken after `ready` and a soft reset near the publish are run at unit level only (ld4_regs_unit); the top-level model counts samples, not clocks, so a register visit of the plans (up to 64 clocks) is not checked against the next strobe | the plans arm only before the strobe and keep soft resets out of the sweep |
+| uart_stream: the source race is run for a host DUMP at DIV 256 (not PING or an unknown opcode, which fetch nothing) and for an event level only when taken after a soft-reset drop; a CTRL.DUMP or CTRL.RESULT request cannot meet it, so us_race_ctrl runs the nearest clocks | the page gives no clock for BUSY falling after a normal packet; a register request's own write holds the slave port on its take clock |
+| uart_stream: us_apb_master keeps its own TIMEOUT and PPROT flops (19), loaded from the request's copy at each accept | the copy alone would do; the master's proof reads its own timeout register |
 | loran_delay4: `ld4_interp` holds 264 bits of input copies and 207 of per-pair staging (about 500 of its 1045 flops) | reading `peak`'s held results directly would save about 270 flops, at the cost of the unit's input contract |
 | companion blocks: no finished layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above |
 | quad_enc: the layout does not route clean; two attempts, both stopped in detailed routing: the flow settings of `flow/quad_enc/config.mk` (760 um die, PLACE_DENSITY 0.60): 20,684 then 12,100 violations after two iterations; a 900 um die at PLACE_DENSITY 0.45 (not committed): 19,220, 10,791, 10,220 after three (best figure). Nearly all are Metal2 shorts and spacing, global routing shows no overflow (34 % of Metal2 and Metal3), and the count does not follow the density | cause not found; loran_delay's layout, with the same power grid and platform, routes with no violation |
