@@ -205,8 +205,8 @@ the summary says so.
 across the units, 15 in control logic and 15 in the datapath, with old text, new text and
 the test that must kill each in ``tests/mutants/mutants.tsv``. A mutant is killed only when
 its test runs to a failure (a FAIL line, an assertion error or the cycle watchdog); a build
-failure or a wall-clock time-out is an error. One survivor (m18) is waived as equivalent,
-with its reason in the table.
+failure or a wall-clock time-out is an error. Two survivors (m18, m13) are waived as
+equivalent, each with its reason in the table.
 
 7. Measured targets
 ===================

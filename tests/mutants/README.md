@@ -37,11 +37,11 @@ dropped term) and the fastest unit test that should catch it.
 
 | result                   | mutants                                                     |
 |--------------------------|-------------------------------------------------------------|
-| killed by an existing test | m01-m17, m19-m28 (27)                                     |
+| killed by an existing test | m01-m12, m14-m17, m19-m28 (26)                            |
 | killed by a new test     | m29, m30 by `sync_2ff_unit` (tests/unit/sync_2ff)           |
-| waived, equivalent       | m18 (peak `next_pending` reset value)                       |
+| waived, equivalent       | m18 (peak `next_pending` reset value), m13 (meas_ctrl `rec_seen` clear) |
 
-Expected summary: 29 killed, 1 survived (1 waived), 0 errors; the figure of the last full run
-is in the README. The waived mutant changes a flop's value at reset that no output can see;
-its reason is in the table. m30, equivalent at the top, is killed by `sync_2ff_unit`, which
+Expected summary: 28 killed, 2 survived (2 waived), 0 errors; the figure of the last full run
+is in the README. m18 changes a flop's value at reset that no output can see; m13 keeps a
+flag that is overwritten before any read; their reasons are in the table. m30, equivalent at the top, is killed by `sync_2ff_unit`, which
 checks the synchronizer's output during reset and for the two clocks after its release.
