@@ -109,7 +109,7 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | run on a clone of main in 2875 s with the layout and long runs beside it: lint of all six tops; 135 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants: m13 survived there and failed the run, and is now waived as equivalent in the table (the reason beside it); the mutants target was not rerun after that |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | run on a clone of main in 2875 s with the layout and long runs beside it: lint of all six tops; 135 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants: m13 survived there and failed the run, and is now waived as equivalent in the table (the reason beside it); `make mutant-m13` rerun with the waiver passes (survived, waived); the whole mutants target was not rerun |
 | RTL line and branch coverage (goal 90 %) | 100 % of lines (103 / 103) and of branches (218 / 218) of loran_delay's RTL; every checker cover point hit (54 / 54) (`make coverage`) |
 | mutants | 28 of 30 killed, 2 waived as equivalent (m18 and m13, their reasons in the table), 0 errors (`make mutants`) |
 | formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
