@@ -331,6 +331,9 @@ So at most one result is rendered per frame. A result queued (TXT_SRC 1) while R
 1, at an edge other than a start edge, replaces the queued one, which is never shown:
 IRQ_STATUS.DROP sets. A result captured while TXT_SRC is 0 leaves the queue as it is.
 
+A TEXT or TEXT_LEN read while FMT_BUSY is 1 may return a partly written string; the front
+buffer and the display are not affected.
+
 7.2 Arithmetic
 --------------
 
@@ -416,7 +419,8 @@ offset         name          access  reset       notes
 =============  ============  ======  ==========  ============================================
 0x000          ID            RO      0x444D0100  "DM", major 1, minor 0
 0x004          CTRL          mixed   0x00000009  enable, blank, mode, text source, swaps
-0x008          STATUS        RO      0x00000001  scanner and buffer state (RUN 1 from R)
+0x008          STATUS        RO      0x00000001  scanner and buffer state (RUN 0 until edge R,
+                                                 1 from R)
 0x00C          IRQ_ENABLE    RW      0x00000000  bits 2:0, per cause
 0x010          IRQ_STATUS    W1C     0x00000000  bits 2:0, per cause
 0x014          SCAN          RW      0x00600132  DEAD 50, SHIFT_DIV 1, STEP 96
@@ -450,9 +454,9 @@ bit    field     access  reset  meaning
                                 software writes TEXT and TEXT_LEN
 8      PIX_SWAP  SC      0      request a pixel-buffer swap (STATUS.PIX_PEND)
 9      TXT_SWAP  SC      0      request a text-buffer swap (STATUS.TXT_PEND); acts only
-                                when the merged TXT_SRC is 0, STATUS.FMT_BUSY is 0 and
-                                the formatter does not start on the completing edge;
-                                ignored otherwise
+                                when the merged TXT_SRC is 0, STATUS.FMT_BUSY is 0 in
+                                its access phase and the formatter does not start on
+                                the completing edge; ignored otherwise
 =====  ========  ======  =====  ===========================================================
 
 A swap request while its flag is already set changes nothing. CTRL writes are never

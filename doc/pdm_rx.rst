@@ -436,9 +436,10 @@ setting with its figures stated (section 5.3), not targets.
 ======================
 
 Every set on the stream is also pushed into a ``sync_fifo`` of FIFO_DEPTH sets (16 x NCH
-bits wide), muted and inactive lanes included. A push into a full FIFO is dropped (the
-FIFO keeps the older sets) and sets STATUS.OVERRUN and IRQ_STATUS.OVERRUN; the stream is
-never affected. Software reads a set through FIFO_DATA0 (``{ch1, ch0}``) and, with two
+bits wide), muted and inactive lanes included. A push into a full FIFO is dropped, unless
+a FIFO_DATA read pops a set on the same edge (the set is then stored); a dropped push (the
+FIFO keeps the older sets) sets STATUS.OVERRUN and IRQ_STATUS.OVERRUN. The stream is never
+affected. Software reads a set through FIFO_DATA0 (``{ch1, ch0}``) and, with two
 lines, FIFO_DATA1 (``{ch3, ch2}``); the read of the last word of a set pops it: FIFO_DATA0
 with one line, FIFO_DATA1 with two. A read of either while the FIFO is empty is refused.
 FIFO_CTRL.FLUSH empties the FIFO at the edge where its write completes (edge W): a set
@@ -451,8 +452,8 @@ IRQ_STATUS causes (sticky, write 1 to clear; a cause on the same clock wins over
 =====  ==========  ===================================================================
 bit    cause       set on every clock where
 =====  ==========  ===================================================================
-0      FIFO_LEVEL  the FIFO level is at least FIFO_CTRL.THRESH (a level cause: clearing
-                   it while the level stays there sets it again on the next clock)
+0      FIFO_LEVEL  the FIFO level is at least FIFO_CTRL.THRESH (a level cause: while the
+                   level stays at or above THRESH a clear has no effect)
 1      OVERRUN     a push was dropped
 2      CLIP        an active, unmuted lane of a set clipped
 =====  ==========  ===================================================================
@@ -512,6 +513,8 @@ bits   field     access  meaning
 19:16  MUTED     RO      bit c: channel c is inactive or muted (1 for absent channels)
 24     RUNNING   RO      the block runs (section 4.1)
 =====  ========  ======  ==========================================================
+
+An event on the clock of the clearing write wins.
 
 FIFO_CTRL (0x024): THRESH bits 7:0 (1..FIFO_DEPTH, reset 8), FLUSH bit 8 (SC: empty the
 FIFO; reads 0). FIFO_STATUS (0x028): LEVEL bits 7:0, EMPTY bit 8, FULL bit 9. CONFIG

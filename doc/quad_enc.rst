@@ -344,9 +344,10 @@ Per axis, AX_IRQ_STATUS holds eight sticky causes (section 5.3), each set at the
 above whatever AX_IRQ_ENABLE holds, cleared by writing 1 (a cause on the same edge wins).
 The global IRQ_STATUS has, in bits 7:0, one read-only summary bit per axis:
 ``|(AX_IRQ_STATUS & AX_IRQ_ENABLE)`` of that axis, in the same cycle; and two sticky global
-causes, SNAP and SPEED. ``irq`` is a flop: irq in cycle c+1 = ``|(IRQ_STATUS & IRQ_ENABLE)``
-in cycle c. So ``irq`` rises one cycle after the cause reads 1 in its status register, two
-cycles after the event cycle (three for IDX_ERR and the compares, counted from the step).
+causes, SNAP and SPEED (W1C; a cause on the same edge wins). ``irq`` is a flop: irq in
+cycle c+1 = ``|(IRQ_STATUS & IRQ_ENABLE)`` in cycle c. So ``irq`` rises one cycle after the
+cause reads 1 in its status register, two cycles after the event cycle (three for IDX_ERR
+and the compares, counted from the step).
 
 4.10 Reset and enable
 ---------------------
