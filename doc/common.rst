@@ -12,9 +12,10 @@ share: the clock and reset rules, the APB register conventions and the shared RT
 =======================
 
 - One clock ``clk`` at 50 MHz (the APB PCLK) and one synchronous active-low reset
-  ``rst_n`` (the APB PRESETn, synchronized outside the block). Every register with control
-  meaning is reset; data storage (FIFO words, frame buffers) is not, and nothing reads it
-  before it is written.
+  ``rst_n`` (the APB PRESETn, synchronized outside the block), with no minimum length: one
+  edge with ``rst_n`` low is a complete reset. Every register with control meaning is
+  reset; data storage (FIFO words, frame buffers) is not, and nothing reads it before it
+  is written.
 - Every interface clock a block produces (converter clock, PDM clock, shift clock, baud
   ticks) is a registered data output or a one-clock enable inside the block, never a clock.
 - Every asynchronous input passes ``sync_2ff`` (section 4) before any logic sees it; the

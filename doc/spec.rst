@@ -26,7 +26,8 @@ At 50 MHz, 284 periods of 12.5 MHz are SAMPLE_DIV = 1136 clocks (44.014 kHz), an
 3.3 ms is 145.2 sample periods, rounded up to MAX_LAG = 146.
 
 One clock ``clk`` (50 MHz, also PCLK) and one synchronous active-low reset ``rst_n``
-(PRESETn, synchronized outside the block).
+(PRESETn, synchronized outside the block). A reset has no minimum length: one edge with
+``rst_n`` low is a complete reset.
 
 ::
 
