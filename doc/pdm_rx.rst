@@ -624,6 +624,18 @@ against it.
 - Restart and stop at period boundaries, divisor changes on the fly (no short pulse of
   ``m_pdm_clk``), reset in operation, channel enable and disable at window boundaries,
   mute counts, a data line stuck high or low (full-scale clip, CLIP sticky), overload.
+- One-clock reset (section 9: ``rst_n`` sampled low at one edge only) after 45 full-scale
+  sets (HPF bypassed, GAIN 4), the set 0x6B8A6B8A as the model's: 20 clocks of
+  ``m_pdm_clk``, ``m_valid``, ``m_ch`` and ``irq`` 0, every register at its reset value, the
+  FIFO empty, then the run again bit exact (``pdm_reset1_fullscale``).
+- 24 one-clock resets at phases drawn on a fixed seed (V(m), V(m) + 1, F(m), inside the MAC
+  sweep, while the integrators run, the window boundary) at the default, DIV 8 / R 32 and
+  48 kHz-class settings, with the lanes non-zero, the FIFO holding sets and ``irq`` high;
+  after each the reset pins and registers, then a run bit exact, stream and FIFO
+  (``pdm_reset1``; two lines: ``pdm_l2_reset1``).
+- The first reset out of the random initial state lasting one clock (``+first_reset=1``):
+  the reset pins and registers, then 60 sets at DIV 8 / R 32 bit exact
+  (``pdm_first_reset``, ``pdm_first_reset_s2``; two lines: ``pdm_l2_first_reset``).
 - FIFO: level interrupt at THRESH, overrun flag and dropped sets, flush, reads while empty,
   two-word sets with two lines; every PSLVERR rule of section 8.1; reset values; PSTRB.
 - Measured in the model from the block's output: SNR of a 1 kHz tone at -6 dBFS through a
@@ -636,18 +648,22 @@ against it.
 11.2 Checkers (``checkers/pdm_rx/``)
 ------------------------------------
 
-Bound SystemVerilog checkers, with assertions on in every test:
+Bound SystemVerilog checkers, with assertions on in every test. A comparison with an earlier
+clock (``$stable``, ``$past``, ``$rose``, ``$fell``) counts only when ``rst_n`` was high at
+that clock, so a reset of one clock is not taken for a change:
 
 ===================  =========================================================================
 checker (bound to)   assertions
 ===================  =========================================================================
 pdm_rx_chk           ``m_valid`` exactly LAT after a frame that computes and only then; sets
 (pdm_rx)             exactly D windows apart; the set loaded on the clock before ``m_valid``
-                     and only after the FIR sweep; ``m_ch`` changes only with ``m_valid``
+                     and only after the FIR sweep; ``m_ch`` changes only with ``m_valid``;
+                     in the clock after a reset edge ``m_valid`` 0 and ``m_ch`` 0
 pdm_rx_timing_chk    ``m_pdm_clk`` rises at phase 0 and falls at DIV/2 (or at a stop), its
 (pdm_rx_timing)      level from the phase; requests served only at period boundaries; the
                      active settings legal; capture strobes at their phases; frame edges at
-                     phase 6 of a window's first period, exactly R x DIV clocks apart
+                     phase 6 of a window's first period, exactly R x DIV clocks apart; in
+                     the clock after a reset edge the block stopped, ``m_pdm_clk`` 0
 pdm_rx_comb_chk      the CIC width at least 5 log2(128) + 2 = 37 (elaboration, no overflow by
 (pdm_rx_comb)        construction); the comb output within +-2^(5 ceil(log2 R)); the FIR input
                      within +-2^22

@@ -1,7 +1,7 @@
 // pdm_rx top checker: one sample set per output period (R x DIV x D clocks, exactly LAT after
-// a frame that computes, none otherwise), the set changing only with m_valid, the FIR sweep
-// finished before the set is loaded, and the FIFO's level and order against a model of the
-// pushed sets. Bound to every pdm_rx instance.
+// a frame that computes, none otherwise), the set changing only with m_valid and 0 after a
+// reset, the FIR sweep finished before the set is loaded, and the FIFO's level and order
+// against a model of the pushed sets. Bound to every pdm_rx instance.
 `include "pdm_rx_defs.vh"
 
 module pdm_rx_chk #(
@@ -34,6 +34,11 @@ module pdm_rx_chk #(
   logic        window_known;
   logic [16:0] set_gap;
   logic        set_seen;
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it a sampled-value function compares the reset value with the state before.
+  logic        rst_n_prev;
+
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -94,8 +99,14 @@ module pdm_rx_chk #(
   else $error("pdm_rx: set loaded while the FIR sweep runs");
 
   a_m_ch_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(m_ch) |-> m_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && !$stable(m_ch)) |-> m_valid)
   else $error("pdm_rx: m_ch changed without m_valid");
+
+  // The reset edge clears the set: the stream is 0 in the clock after it (specification,
+  // section 9).
+  a_reset_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_prev |-> (!m_valid && m_ch == '0))
+  else $error("pdm_rx: m_valid %0d, m_ch %h in the clock after a reset", m_valid, m_ch);
 
   // FIFO model: the sets pushed and not yet popped, oldest first.
   logic [NCH*16-1:0] fifo_model[$];

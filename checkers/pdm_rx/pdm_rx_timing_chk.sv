@@ -1,6 +1,6 @@
-// pdm_rx timing checker: PDM clock edges at phases 0 and DIV/2 only, requests served at
-// period boundaries, legal active settings, capture strobes at their phases, and frame
-// edges exactly R x DIV clocks apart. Bound to every pdm_rx_timing instance.
+// pdm_rx timing checker: PDM clock edges at phases 0 and DIV/2 only, stopped after a reset,
+// requests served at period boundaries, legal active settings, capture strobes at their
+// phases, and frame edges exactly R x DIV clocks apart. Bound to every pdm_rx_timing instance.
 `include "pdm_rx_defs.vh"
 
 module pdm_rx_timing_chk #(
@@ -22,17 +22,29 @@ module pdm_rx_timing_chk #(
     input logic [NCH-1:0] cap_strobe
 );
 
-  wire [ 7:0] half = {1'b0, div[7:1]};
-  wire [15:0] window = div * r;
+  wire  [ 7:0] half = {1'b0, div[7:1]};
+  wire  [15:0] window = div * r;
+
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $rose and $fell compare the reset value with the state before.
+  logic        rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
+  // The reset edge stops the block with the PDM clock low (specification, section 9).
+  a_reset_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_prev |-> (!running && !m_pdm_clk))
+  else $error("pdm_rx: running %0d, m_pdm_clk %0d in the clock after a reset", running, m_pdm_clk);
 
   a_pdm_clk_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(m_pdm_clk) |-> (phase == 8'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $rose(
+      m_pdm_clk
+  )) |-> (phase == 8'd0))
   else $error("pdm_rx: m_pdm_clk rose at phase %0d", phase);
 
   a_pdm_clk_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $fell(
       m_pdm_clk
-  ) |-> ((running && phase == half) || !running))
+  )) |-> ((running && phase == half) || !running))
   else $error("pdm_rx: m_pdm_clk fell at phase %0d of %0d", phase, div);
 
   a_pdm_clk_level :

@@ -635,6 +635,210 @@ task automatic case_muted_edge();
   require(muted_changes_seen >= 8, "MUTED falls inside the read bursts");
 endtask
 
+// ---------------------------------------------------------------------------------------
+// One-clock hard resets. A reset is complete with rst_n sampled low at one edge only
+// (section 9, common conventions section 1): every register at its reset value of section
+// 8, the pins of section 9, the FIFO empty; the values checked here are the page's.
+
+// Pins of section 9 in the clock the call is made in and the clocks after it, `clocks` in all
+task automatic expect_reset_pins(input int clocks, input string when);
+  for (int k = 0; k < clocks; k++) begin
+    if (k > 0) @(negedge clk);
+    if (m_pdm_clk !== 1'b0)
+      fail($sformatf("%s, clock %0d: m_pdm_clk %b, spec 0", when, k, m_pdm_clk));
+    if (m_valid !== 1'b0) fail($sformatf("%s, clock %0d: m_valid %b, spec 0", when, k, m_valid));
+    if (m_ch !== '0) fail($sformatf("%s, clock %0d: m_ch 0x%0h, spec 0", when, k, m_ch));
+    if (irq !== 1'b0) fail($sformatf("%s, clock %0d: irq %b, spec 0", when, k, irq));
+  end
+endtask
+
+// Every register's reset value of section 8, the FIFO empty (FIFO_DATA reads refused)
+task automatic expect_reset_registers(input string when);
+  bit [31:0] value;
+  expect_reg(A_ID, 32'h5044_0100, {when, ": ID"});
+  expect_reg(A_CTRL, (NCH == 4) ? 32'h0000_00F0 : 32'h0000_0030, {when, ": CTRL"});
+  expect_reg(A_PDM_CLK, 32'h0000_0810, {when, ": PDM_CLK"});
+  expect_reg(A_DECIM, 32'h0000_0047, {when, ": DECIM"});
+  expect_reg(A_FILTER, 32'h0000_040A, {when, ": FILTER"});
+  expect_reg(A_SETTLE, 32'h0000_0100, {when, ": SETTLE"});
+  expect_reg(A_STATUS, 32'h000F_0000, {when, ": STATUS"});
+  expect_reg(A_IRQ_ENABLE, 32'h0, {when, ": IRQ_ENABLE"});
+  expect_reg(A_IRQ_STATUS, 32'h0, {when, ": IRQ_STATUS"});
+  expect_reg(A_FIFO_CTRL, 32'h0000_0008, {when, ": FIFO_CTRL"});
+  expect_reg(A_FIFO_STATUS, 32'h0000_0100, {when, ": FIFO_STATUS"});
+  expect_reg(A_CONFIG, {16'd0, 8'(FIFO_DEPTH), 4'd0, 4'(NCH)}, {when, ": CONFIG"});
+  apb_read(A_FIFO_DATA0, value, 1);
+  if (value !== 32'd0) fail($sformatf("%s: refused FIFO_DATA0 read gives 0x%08x", when, value));
+  if (NCH == 4) apb_read(A_FIFO_DATA1, value, 1);
+endtask
+
+// rst_n low for one clock, sampled low at edge `reset_edge` of the model's count and high at
+// the next; returns in the clock after the reset edge, with the state seen in the clock
+// before it. The APB is idle: every caller is between transfers.
+task automatic reset_one_clock_at(input longint reset_edge, output bit lanes_set,
+                                  output bit fifo_held, output bit irq_high,
+                                  output bit pdm_clk_high);
+  longint edges_before;
+  @(negedge clk);
+  while (model.edge_count < reset_edge - 1) @(negedge clk);
+  if (model.edge_count != reset_edge - 1)
+    fail($sformatf(
+         "bench timing: edge %0d passed, reset at %0d missed", model.edge_count, reset_edge));
+  lanes_set = (m_ch !== '0);
+  fifo_held = (model.fifo.size() != 0);
+  irq_high = (irq === 1'b1);
+  pdm_clk_high = (m_pdm_clk === 1'b1);
+  edges_before = reset_edges;
+  rst_n = 1'b0;
+  @(negedge clk);
+  rst_n = 1'b1;
+  if (reset_edges != edges_before + 1 || model.edge_count != reset_edge)
+    fail($sformatf(
+         "bench timing: reset of %0d edges ending at edge %0d, planned one at %0d",
+         reset_edges - edges_before,
+         model.edge_count,
+         reset_edge
+         ));
+endtask
+
+// Both microphones at full scale, HPF bypassed, GAIN 4, CH_EN 3, 45 sets: the set
+// on m_ch is the model's (section 5.5: 220243 x 2^4 / 2^7 rounds to 27530 = 0x6B8A on both
+// lanes); then rst_n low for one clock and 20 clocks of reset pins, the registers' reset
+// values, and the same run again checked against the model.
+task automatic case_reset1_fullscale();
+  bit lanes_set, fifo_held, irq_high, pdm_clk_high;
+  set_sources(SRC_ONE, SRC_ONE);
+  for (int run = 0; run < 2; run++) begin
+    apb_write(A_SETTLE, 32'd40);
+    apb_write(A_FILTER, 32'h0000_041A);
+    apb_write(A_CTRL, 32'h0000_0031);
+    wait_sets(45);
+    @(negedge clk);
+    $display("reset1_fullscale run %0d: m_ch 0x%08h, model 0x%08h", run, m_ch, model.mch_o[31:0]);
+    if (m_ch[31:0] !== model.mch_o[31:0])
+      fail($sformatf("m_ch 0x%08h after 45 sets, model 0x%08h", m_ch, model.mch_o[31:0]));
+    if (model.mch_o[31:0] !== 32'h6B8A_6B8A)
+      fail($sformatf("model set 0x%08h, section 5.5 gives 0x6B8A6B8A", model.mch_o[31:0]));
+    if (run == 1) break;
+    reset_one_clock_at(model.edge_count + 2, lanes_set, fifo_held, irq_high, pdm_clk_high);
+    require(lanes_set && fifo_held, "a reset with the lanes and the FIFO not at reset values");
+    expect_reset_pins(20, "after a one-clock reset");
+    expect_reset_registers("after a one-clock reset");
+  end
+  drain_fifo();
+  require(reset_edges == 7, "one reset of one clock after the bench's two of three");
+endtask
+
+// One-clock resets at phases drawn from the bench's seed, on the default, the DIV 8 / R 32
+// and the 48 kHz-class setting, each with the lanes non-zero, the FIFO holding sets (part
+// drained, after an overrun) and irq high: on the edge V(m) of a set, on its push edge
+// V(m) + 1, on its frame edge F(m), inside its MAC sweep, while the integrators run, on the
+// window boundary. Each is followed by the reset pins and registers, then a new run whose
+// stream and FIFO reads the model checks.
+localparam int RESET_KINDS = 6;
+task automatic case_reset1(input int count);
+  int kind_seen[RESET_KINDS];
+  int lanes_seen = 0, fifo_seen = 0, irq_seen = 0, pdm_high_seen = 0, pdm_low_seen = 0;
+  longint lanes_before, words_before;
+  for (int k = 0; k < RESET_KINDS; k++) kind_seen[k] = 0;
+  for (int n = 0; n <= count; n++) begin
+    int setting, kind, set_clocks, drained;
+    longint set_edge, reset_edge;
+    bit lanes_set, fifo_held, irq_high, pdm_clk_high;
+    setting = (n / RESET_KINDS + n) % 3;
+    kind = n % RESET_KINDS;
+    lanes_before = model.n_unmuted_lanes;
+    words_before = fifo_word_checks;
+    if (setting == SET_DEFAULT) begin
+      set_sources(F_TONE_A, F_TONE_B);
+      set_mic_delays(16, 1'b0);
+      apb_write(A_FILTER, filter_word(1'($urandom), 4));
+      set_clocks = 1136;
+    end else if (setting == SET_K48_R43) begin
+      set_sources(F_TONE_A_D12, F_TONE_B_D12);
+      apb_write(A_PDM_CLK, PDM_CLK_D12);
+      set_mic_delays(12, 1'b0);
+      apb_write(A_DECIM, DECIM_K48_R43);
+      apb_write(A_FILTER, filter_word(1'($urandom), GAIN_K48_R43));
+      set_clocks = 1032;
+    end else begin
+      set_sources(F_TONE_A, F_DC_NEG);
+      apb_write(A_PDM_CLK, pdm_clk_word(8, 4, 0));
+      set_mic_delays(8, 1'b0);
+      apb_write(A_DECIM, 32'd32);
+      apb_write(A_FILTER, filter_word(1'($urandom), 0));
+      set_clocks = 256;
+    end
+    apb_write(A_SETTLE, 32'd40);
+    apb_write(A_FIFO_CTRL, 32'($urandom_range(1, FIFO_DEPTH / 2)));
+    apb_write(A_IRQ_ENABLE, 32'h7);
+    start_run(ch_en_all[7:4]);
+    wait_sets(41 + $urandom_range(4));
+    // part of the FIFO read (checked by the model), at least one set left in it
+    drained = $urandom_range(1, FIFO_DEPTH - 1);
+    for (int s = 0; s < drained; s++) begin
+      bit [31:0] value;
+      if (NCH == 4) apb_read(A_FIFO_DATA0, value);
+      apb_read((NCH == 4) ? A_FIFO_DATA1 : A_FIFO_DATA0, value);
+    end
+    require(model.n_unmuted_lanes > lanes_before && fifo_word_checks > words_before, $sformatf(
+            "run %0d: unmuted lanes and FIFO reads", n));
+    if (n == count) break;
+    // the next set after the one on m_valid now comes set_clocks later
+    @(negedge clk);
+    while (!model.valid_o) @(negedge clk);
+    set_edge = model.edge_count + set_clocks;
+    case (kind)
+      0: reset_edge = set_edge;  // the set is loaded on this edge
+      1: reset_edge = set_edge + 1;  // m_valid high before it: the push edge
+      2: reset_edge = set_edge - LAT + 1 + $urandom_range(LAT - 2);  // inside the MAC sweep
+      3: reset_edge = set_edge - LAT;  // the frame edge F(m)
+      4: reset_edge = model.edge_count + 2 + $urandom_range(set_clocks - LAT - 3);  // integrating
+      default: reset_edge = set_edge - LAT - FRAME_DELAY;  // the window boundary E_r((m + 1) R)
+    endcase
+    $display("reset1 %0d: setting %0d, kind %0d, reset at edge %0d, set due at edge %0d", n,
+             setting, kind, reset_edge, set_edge);
+    reset_one_clock_at(reset_edge, lanes_set, fifo_held, irq_high, pdm_clk_high);
+    kind_seen[kind]++;
+    lanes_seen += lanes_set;
+    fifo_seen += fifo_held;
+    irq_seen += irq_high;
+    pdm_high_seen += pdm_clk_high;
+    pdm_low_seen += !pdm_clk_high;
+    expect_reset_pins(20, $sformatf("reset1 %0d", n));
+    expect_reset_registers($sformatf("reset1 %0d", n));
+  end
+  drain_fifo();
+  for (int k = 0; k < RESET_KINDS; k++)
+    require(kind_seen[k] > 0, $sformatf("one-clock reset of kind %0d", k));
+  require(lanes_seen == count && fifo_seen == count, "every reset with lanes and FIFO set");
+  require(irq_seen > 0, "a reset with irq high");
+  require(pdm_high_seen > 0 && pdm_low_seen > 0, "resets with m_pdm_clk high and low");
+  require(reset_edges == 6 + count, "every reset in the case one clock long");
+endtask
+
+// The first reset out of the random initial state, one clock long (+first_reset=1): the
+// reset pins and registers, then a run at DIV 8 / R 32 checked against the model.
+task automatic case_first_reset();
+  longint lanes_before;
+  require(reset_edges == 1, "a first reset of one clock, and no other (+first_reset=1)");
+  expect_reset_pins(20, "after the first reset");
+  expect_reset_registers("after the first reset");
+  lanes_before = model.n_unmuted_lanes;
+  set_sources(F_TONE_A, F_SWEEP);
+  apb_write(A_PDM_CLK, pdm_clk_word(8, 4, 0));
+  set_mic_delays(8, 1'b0);
+  apb_write(A_DECIM, 32'd32);
+  apb_write(A_SETTLE, 32'd40);
+  apb_write(A_FIFO_CTRL, 32'd4);
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  start_run(ch_en_all[7:4]);
+  run_sets_irq(60);
+  drain_fifo();
+  require(model.n_unmuted_lanes > lanes_before, "unmuted lanes after the first reset");
+  require(fifo_word_checks > 0, "FIFO reads after the first reset");
+endtask
+
 task automatic run_case(input string name);
   longint sets;
   int count;
@@ -652,6 +856,9 @@ task automatic run_case(input string name);
     "flush_edge": case_flush_edge(count);
     "restart_edge": case_restart_edge(count);
     "muted_edge": case_muted_edge();
+    "reset1_fullscale": case_reset1_fullscale();
+    "reset1": case_reset1(count);
+    "first_reset": case_first_reset();
     "response": case_response();
     "regs": case_regs();
     "restart": case_restart(count);

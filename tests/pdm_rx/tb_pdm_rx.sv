@@ -81,6 +81,11 @@ module tb_pdm_rx #(
   longint last_status_cycle = -10;
   bit [3:0] last_status_muted = 4'h0;
   int dump_fd = 0;
+  // +first_reset=N: the reset out of the random initial state lasts N clocks and is the only
+  // one before the case; without it the bench gives two resets of three clocks
+  int first_reset_clocks = 3;
+  bit first_reset_only = 1'b0;
+  longint reset_edges = 0;
 
   function automatic void fail(input string msg);
     if (error_count < FAIL_PRINT_MAX) $display("FAIL cycle %0d t=%0t: %s", cycle, $time, msg);
@@ -191,7 +196,10 @@ module tb_pdm_rx #(
       $display("FAIL watchdog: %0d cycles without the end of case %s", cycle, case_name);
       $finish;
     end
-    if (!rst_n) checking <= 1'b1;
+    if (!rst_n) begin
+      checking <= 1'b1;
+      reset_edges <= reset_edges + 1;
+    end
     pins = 2'(pdm_line);
     model.step(rst_n, s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr, s_apb_pwdata,
                s_apb_pstrb, pins);
@@ -478,12 +486,19 @@ module tb_pdm_rx #(
       b_drv[l] = 1'b0;
       junk[l]  = 1'b0;
     end
-    repeat (3) @(negedge clk);
+    first_reset_only = $value$plusargs("first_reset=%d", first_reset_clocks);
+    if (first_reset_clocks < 1) begin
+      fail("+first_reset below one clock");
+      first_reset_clocks = 1;
+    end
+    repeat (first_reset_clocks) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    if (!first_reset_only) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+    end
     run_case(case_name);
     wait_clocks(4 * LAT);
     if (dump_fd != 0) $fclose(dump_fd);

@@ -21,7 +21,8 @@ PDM_TESTS := pdm_basic pdm_k48 pdm_snr_default pdm_snr_k48 pdm_response pdm_regs
              pdm_l2_basic pdm_l2_k48 pdm_l2_regs pdm_l2_fifo pdm_l2_random pdm_depth32 \
              pdm_k48_r43 pdm_l2_k48_r43 pdm_snr_k48_r43 pdm_onfly pdm_l2_onfly pdm_flush_edge \
              pdm_l2_flush_edge pdm_restart_edge pdm_l2_restart_edge pdm_muted_edge \
-             pdm_l2_muted_edge
+             pdm_l2_muted_edge pdm_reset1_fullscale pdm_reset1 pdm_l2_reset1 pdm_first_reset \
+             pdm_first_reset_s2 pdm_l2_first_reset
 TESTS       += $(PDM_TESTS)
 BLOCK_TESTS += $(PDM_TESTS)
 
@@ -61,6 +62,14 @@ $(eval $(call PDM_TEST,pdm_restart_edge,restart_edge,44,120,,+count=14))
 $(eval $(call PDM_TEST,pdm_l2_restart_edge,restart_edge,45,120,-GNUM_LINES=2,+count=14))
 $(eval $(call PDM_TEST,pdm_muted_edge,muted_edge,46,120))
 $(eval $(call PDM_TEST,pdm_l2_muted_edge,muted_edge,47,120,-GNUM_LINES=2))
+# One-clock resets (section 9): the full-scale case, resets at drawn phases of the operation,
+# and the first reset out of the random initial state lasting one clock
+$(eval $(call PDM_TEST,pdm_reset1_fullscale,reset1_fullscale,48,120))
+$(eval $(call PDM_TEST,pdm_reset1,reset1,49,120,,+count=24))
+$(eval $(call PDM_TEST,pdm_l2_reset1,reset1,50,120,-GNUM_LINES=2,+count=24))
+$(eval $(call PDM_TEST,pdm_first_reset,first_reset,51,120,,+first_reset=1))
+$(eval $(call PDM_TEST,pdm_first_reset_s2,first_reset,53,120,,+first_reset=1))
+$(eval $(call PDM_TEST,pdm_l2_first_reset,first_reset,52,120,-GNUM_LINES=2,+first_reset=1))
 
 # Long run outside `make test`: make pdm-long (a long random seed on both line counts)
 $(eval $(call PDM_TEST,pdm_random_long,random,4242,1800,,+count=300 +watchdog=400000000))
