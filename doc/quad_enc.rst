@@ -574,6 +574,13 @@ signals, and converts it to pin waveforms itself.
 - Registers: reset values, every PSLVERR rule, PSTRB merging, W1C and SC behaviour, irq
   timing; random register traffic and random motion on fixed seeds with reset in
   operation, every checker bound.
+- One-clock reset (``qe_reset1``): ``rst_n`` low at one edge while every axis counts (drawn
+  clocks), on each edge k .. k+3 of a ``latch_in`` snapshot and k .. k+7 of a count onto
+  CMP0, with causes and ``irq`` pending and counts away from 0: ``irq`` and ``cmp_out`` 0 in
+  cycle 0, TIMESTAMP 1 in cycle 1, every register at its section 5 reset value, then motion,
+  index, compares and a snapshot against the model and the ideal counter.
+- First reset one clock long out of the random initial state (``qe_reset1_first``,
+  ``+first_reset=1``): the same checks.
 
 7.2 Checkers (``checkers/quad_enc``)
 ------------------------------------
@@ -599,7 +606,8 @@ apb_slave_chk      shared: APB4 handshake, PSLVERR only on completion, PRDATA 0 
 =================  ==========================================================================
 
 Each formal property below has its concurrent twin in these checkers (``a_*`` names match
-where the property is the same).
+where the property is the same). A comparison with an earlier cycle counts only when
+``rst_n`` was high in that cycle, so a reset of one clock is not taken for a change.
 
 7.3 Formal proofs (``formal/quad_enc``, SymbiYosys, k-induction)
 ----------------------------------------------------------------

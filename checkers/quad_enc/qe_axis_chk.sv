@@ -55,46 +55,48 @@ module qe_axis_chk (
     end
   end
 
-  // The checks that look one cycle back need that cycle out of reset.
-  logic run_reg;
-  always_ff @(posedge clk) run_reg <= rst_n;
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $changed and $past compare the reset value with the state before.
+  logic rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
 
   // Filtered samples: a level changes only the cycle after a sample tick.
   a_filter_on_tick_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
       filt_a
-  ) |-> $past(
+  )) |-> $past(
       sample_tick
   ))
   else $error("qe_axis: filtered A changed without a sample tick");
 
   a_filter_on_tick_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
       filt_b
-  ) |-> $past(
+  )) |-> $past(
       sample_tick
   ))
   else $error("qe_axis: filtered B changed without a sample tick");
 
   // Decoder: a step is one changed channel, an illegal transition two.
   a_step_is_one_change :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) step == (enable && ($changed(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_prev |-> (step == (enable && ($changed(
       filt_a
   ) != $changed(
       filt_b
-  ))))
+  )))))
   else $error("qe_axis: step is not one filtered change");
 
   a_illegal_is_two_changes :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) illegal == (enable && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev |-> (illegal == (enable && $changed(
       filt_a
   ) && $changed(
       filt_b
-  )))
+  ))))
   else $error("qe_axis: illegal is not two filtered changes");
 
   a_step_after_tick :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) step |-> $past(sample_tick))
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && step) |-> $past(sample_tick))
   else $error("qe_axis: step without a sample tick");
 
   a_no_step_on_illegal :
@@ -126,13 +128,13 @@ module qe_axis_chk (
 
   // Compares: a match exactly the cycle after a crossing step lands on the enabled value.
   a_match0_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) match0 |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && match0) |-> ($past(
       crossing
   ) && cmp0_en && pos == cmp0))
   else $error("qe_axis: CMP0 match without a crossing");
 
   a_match1_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) match1 |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && match1) |-> ($past(
       crossing
   ) && cmp1_en && pos == cmp1))
   else $error("qe_axis: CMP1 match without a crossing");

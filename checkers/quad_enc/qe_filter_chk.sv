@@ -11,13 +11,15 @@ module qe_filter_chk (
     input logic [7:0] count
 );
 
-  logic run_reg;
-  always_ff @(posedge clk) run_reg <= rst_n;
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $changed and $past compare the reset value with the state before.
+  logic rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
 
   a_change_on_tick :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
       level
-  ) |-> ($past(
+  )) |-> ($past(
       sample_tick
   ) && level == $past(
       sync_in
@@ -25,9 +27,9 @@ module qe_filter_chk (
   else $error("qe_filter: output changed off a tick or to another level");
 
   a_change_after_n :
-  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
       level
-  ) |-> ({1'b0, $past(
+  )) |-> ({1'b0, $past(
       count
   )} + 9'd1 >= {1'b0, $past(
       filter_len

@@ -69,6 +69,9 @@ module tb_quad_enc #(
   longint apb_count = 0;
   bit checking = 1'b0;
   int reset_count = 0;
+  // Clocks of a first reset out of the random initial state made before the case
+  // (+first_reset=N); without it the case's own first reset is the first.
+  int first_reset_clocks = 0;
 
   // Event counts seen by the model, so that no case passes without exercising its subject.
   longint cov_steps = 0;
@@ -2045,6 +2048,217 @@ module tb_quad_enc #(
              ));
     endtask
 
+    // ---------------------------------------------------------------------------------------
+    // Case: hard resets one clock long (rst_n sampled low at one edge only, section 4.10)
+    // while the axes count (at a drawn clock), with a snapshot or a compare pending (on each
+    // edge of the pending window in turn), causes pending and every count away from 0; each
+    // followed by the reset values of section 5 and a motion checked against the model and
+    // the ideal counter.
+    localparam int R1_COUNTING = 0;
+    localparam int R1_SNAPSHOT = 1;
+    localparam int R1_COMPARE = 2;
+    localparam int R1_PHASES = 3;
+    localparam int R1_ROUNDS = 8;  // the snapshot and compare offsets each taken in turn
+    string r1_phase_names[R1_PHASES] = '{"counting", "snapshot", "compare"};
+    bit r1_motion = 0;
+    int r1_threads = 0;
+    bit r1_latch_on = 0;
+    int r1_latch_threads = 0;
+    int r1_prescale = 0;
+
+    // Legal moves one count at a time (the filter takes each), now and then an illegal jump,
+    // while r1_motion is set; the compare phase keeps axis 0 still.
+    task automatic r1_move(input int n);
+      int direction;
+      direction = 1;
+      while (r1_motion) begin
+        if ($urandom_range(0, 15) == 0) jump_sync(n, direction, 6);
+        else begin
+          if ($urandom_range(0, 9) == 0) direction = -direction;
+          move_sync(n, direction, $urandom_range(2 * (r1_prescale + 1) + 1, 12));
+        end
+      end
+      r1_threads--;
+    endtask
+
+    // latch_in toggles while r1_latch_on is set (falling edges only: no APB access here)
+    task automatic r1_latch();
+      while (r1_latch_on) begin
+        repeat ($urandom_range(20, 400)) @(negedge clk);
+        pin_latch = ~pin_latch;
+      end
+      r1_latch_threads--;
+    endtask
+
+    // rst_n low at exactly one rising edge: the first after `negedges` more falling edges.
+    task automatic r1_reset(input int negedges, input string what);
+      if (irq !== 1'b1) fail($sformatf("%s: irq low before the reset (no cause pending)", what));
+      repeat (negedges) @(negedge clk);
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      reset_count++;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        ideal_reset(n);
+        cmp_pulses[n] = 0;
+      end
+      // cycle 0: the flops loaded at the reset edge
+      if (irq !== 1'b0) fail($sformatf("%s: irq %b in cycle 0 after the reset", what, irq));
+      for (int n = 0; n < NUM_AXES; n++)
+        if (cmp_out[n] !== 1'b0)
+          fail($sformatf("%s: cmp_out[%0d] %b in cycle 0 after the reset", what, n, cmp_out[n]));
+    endtask
+
+    // Configuration and state away from reset: sample period, speed period, interrupts, latch
+    // enable; per axis a position, compares, preset, CPR, stall timeout, index track, modes.
+    task automatic r1_prepare(input int phase, input string what);
+      r1_prescale = $urandom_range(0, 1);
+      apb_write(`QE_REG_PRESCALE, 32'(r1_prescale));
+      apb_write(`QE_REG_SPEED_PERIOD, 32'($urandom_range(300, 900)));
+      apb_write(`QE_REG_IRQ_ENABLE, 32'h0003_0000 | ((32'd1 << NUM_AXES) - 1));
+      apb_write(`QE_REG_CTRL, 32'd1 << `QE_CTRL_LATCH_EN);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        enc[n].z_rev = 24 + n;
+        enc[n].z_offset = n;
+        enc[n].z_width = 2;
+        enc[n].place($urandom_range(0, 400));
+        drive_pins(n);
+      end
+      settle(3, r1_prescale);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        set_cpr(n, 32'(24 + n));
+        apb_write(ax_addr(n, `QE_AX_STALL_TIMEOUT), 32'($urandom_range(60, 400)));
+        apb_write(ax_addr(n, `QE_AX_IRQ_ENABLE), 32'hFF);
+        set_axis(n, 1, 1 + n % 2, n % 3 == 1, n % 3 == 2, (n % 3 == 1) ? 2 : 0, 1, 0, 2'b00, 1, 1);
+        load_pos(n, (n % 3 == 2) ? 32'(5 + n) : 32'(1000 * (n + 1)) - 32'd7);
+        set_cmp(n, 0, ideal_pos[n] + 32'd3);
+        set_cmp(n, 1, ideal_pos[n] - 32'd2);
+        apb_write(ax_addr(n, `QE_AX_PRESET), 32'hCAFE_0000 + 32'(n));
+      end
+      pin_latch = 1'b0;
+      r1_motion = 1;
+      for (int n = (phase == R1_COMPARE) ? 1 : 0; n < NUM_AXES; n++) begin
+        automatic int k = n;
+        r1_threads++;
+        fork
+          r1_move(k);
+        join_none
+      end
+      r1_latch_on = 1;
+      r1_latch_threads++;
+      fork
+        r1_latch();
+      join_none
+      // counts, a snapshot and the causes before the reset
+      clocks($urandom_range(400, 1200));
+      apb_write(`QE_REG_CTRL, (32'd1 << `QE_CTRL_LATCH_EN) | (32'd1 << `QE_CTRL_SNAPSHOT));
+    endtask
+
+    task automatic r1_phase(input int phase, input int round);
+      string what;
+      int delay;
+      int negedges;
+      what = $sformatf("reset1 %s %0d", r1_phase_names[phase], round);
+      r1_prepare(phase, what);
+      case (phase)
+        R1_COUNTING: begin
+          delay = $urandom_range(1, 2000);
+          clocks(delay);
+          negedges = 0;
+        end
+        R1_SNAPSHOT: begin
+          // latch_in rising before edge k gives a snapshot at edge k + 2 (section 4.8): the
+          // reset lands on one of the edges k .. k + 3
+          r1_latch_on = 0;
+          wait (r1_latch_threads == 0);
+          if (pin_latch) begin
+            pin_latch = 1'b0;
+            clocks(4);
+          end
+          delay = round % 4;
+          pin_latch = 1'b1;
+          negedges = delay;
+        end
+        default: begin
+          // a count of axis 0 onto CMP0: pin before edge k, step on k + 2, match k + 3,
+          // cmp_out and the cause k + 4 (N = 1, P = 1; a clock later at most with P = 2); the
+          // reset on one of k .. k + 7
+          set_cmp(0, 0, ideal_pos[0] + (sh_swap[0] ? -32'd1 : 32'd1));
+          clocks(8);
+          move_sync(0, 1, 1);
+          delay = round % 8;
+          negedges = delay;
+        end
+      endcase
+      $display("reset1: %s, one-clock reset %0d falling edges after cycle %0d (drawn %0d)", what,
+               negedges, cycle, delay);
+      r1_reset(negedges, what);
+      r1_after_reset(what, 0);
+    endtask
+
+    // After a hard reset: the reset values of section 5 (read while the pins may still move:
+    // every axis is disabled), then a motion per axis checked against the ideal counter and a
+    // snapshot, with the model checking every clock.
+    task automatic r1_after_reset(input string what, input bit pins_idle);
+      expect_reg(`QE_REG_TIMESTAMP, 32'd1, {what, ": TIMESTAMP in cycle 1"});
+      check_reset_values(what, pins_idle);
+      r1_motion   = 0;
+      r1_latch_on = 0;
+      wait (r1_threads == 0 && r1_latch_threads == 0);
+      pin_latch = 1'b0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        enc[n].z_rev = 12 + n;
+        drive_pins(n);
+      end
+      settle(3, 0);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        set_cmp(n, 0, 32'd5);
+        set_cmp(n, 1, -32'd4);
+        set_axis(n, 1, 1 + n % 2, 0, 0, 0, 0, 0, 2'b00, 1, 1);
+      end
+      for (int n = 0; n < NUM_AXES; n++) begin
+        automatic int k = n;
+        fork
+          begin
+            move_async(k, 12 + 3 * k, 180.0);
+            move_async(k, -(20 + k), 240.0);
+          end
+        join_none
+      end
+      wait fork;
+      clocks(12);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        check_ideal(n, what);
+        check_index_ideal(n, what);
+        expect_reg(ax_addr(n, `QE_AX_ERR_COUNT), 32'd0, {what, ": ERR_COUNT after legal moves"});
+      end
+      apb_write(`QE_REG_CTRL, 32'd1 << `QE_CTRL_SNAPSHOT);
+      expect_reg(`QE_REG_SNAP_COUNT, 32'd1, {what, ": SNAP_COUNT, the first snapshot since reset"});
+      for (int n = 0; n < NUM_AXES; n++)
+        expect_reg(ax_addr(n, `QE_AX_SNAP_POS), ideal_pos[n], {what, ": SNAP_POS"});
+      for (int n = 0; n < NUM_AXES; n++) set_axis(n, 0, 3);
+    endtask
+
+    task automatic case_reset1();
+      do_reset(3);
+      for (int round = 0; round < R1_ROUNDS; round++)
+        for (int phase = 0; phase < R1_PHASES; phase++) r1_phase(phase, round);
+      if (cov_steps < 1000 || cov_illegal < 5 || cov_index < 5 || cov_match < 5 || cov_snapshot < 5)
+        fail($sformatf(
+             "reset1 too thin: steps %0d illegal %0d index %0d match %0d snap %0d",
+             cov_steps,
+             cov_illegal,
+             cov_index,
+             cov_match,
+             cov_snapshot
+             ));
+    endtask
+
+    // The bench's first reset (+first_reset=1: one clock out of the random initial state).
+    task automatic case_reset1_first();
+      r1_after_reset($sformatf("first reset (%0d clocks)", first_reset_clocks), 1);
+    endtask
+
   endclass
 
   qe_bench bench;
@@ -2060,6 +2274,11 @@ module tb_quad_enc #(
       cmp_pulses[n] = 0;
     end
     if (!$value$plusargs("case=%s", case_name)) case_name = "regs";
+    if ($value$plusargs("first_reset=%d", first_reset_clocks) && first_reset_clocks > 0) begin
+      repeat (first_reset_clocks) @(negedge clk);
+      rst_n = 1'b1;
+      reset_count++;
+    end
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     $display("tb_quad_enc: case %s, NUM_AXES %0d", case_name, NUM_AXES);
@@ -2074,6 +2293,8 @@ module tb_quad_enc #(
       "compare": bench.case_compare();
       "stall_snap": bench.case_stall_snap();
       "random": bench.case_random(ops);
+      "reset1": bench.case_reset1();
+      "reset1_first": bench.case_reset1_first();
       "smoke": begin
         bench.case_regs();
         bench.case_random(ops);

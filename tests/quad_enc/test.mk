@@ -15,7 +15,7 @@ $(1).timeout := $(4)
 endef
 
 QE_TESTS := qe_regs qe_motion qe_filter qe_rate qe_events qe_index qe_compare qe_stall_snap \
-            qe_random_s1 qe_random_s2 qe_axes1 qe_axes8
+            qe_random_s1 qe_random_s2 qe_axes1 qe_axes8 qe_reset1 qe_reset1_first
 TESTS       += $(QE_TESTS)
 BLOCK_TESTS += $(QE_TESTS)
 
@@ -31,6 +31,10 @@ $(eval $(call QE_TEST,qe_random_s1,random,41,120,,+ops=100000))
 $(eval $(call QE_TEST,qe_random_s2,random,42,120,,+ops=100000))
 $(eval $(call QE_TEST,qe_axes1,smoke,43,120,-GNUM_AXES=1,+ops=5000))
 $(eval $(call QE_TEST,qe_axes8,smoke,44,120,-GNUM_AXES=8,+ops=5000))
+# Hard resets one clock long: while the axes count (drawn clocks), on every edge of a pending
+# snapshot or compare, and out of the random initial state.
+$(eval $(call QE_TEST,qe_reset1,reset1,45,120))
+$(eval $(call QE_TEST,qe_reset1_first,reset1_first,46,120,,+first_reset=1))
 
 # Long runs outside `make test`: make qe-long (a long random seed, and the filter at
 # N = 255, PRESCALE = 65535)
