@@ -689,6 +689,13 @@ Tests (``tests/dotmatrix/``, written from this page, independently of the RTL):
   PSLVERR rule; result drops; reset in operation; random register traffic and results on
   fixed seeds. Short scan settings (for example DEAD 2, STEP 4, SHIFT_DIV 0) keep the tests
   short.
+- One-clock reset (``dm_reset1``): ``rst_n`` low at one edge while the display scans,
+  scrolls (offset not 0), the formatter runs and a text and a pixel swap are pending, three
+  drawn clocks each: pins idle and ``irq`` 0 in the clock after the reset edge, the reset
+  values of section 8.1 with FRAME_COUNT 1 and back buffers of spaces and zeros, then a
+  result, a scrolling text and a pixel image against the model on every clock.
+- First reset one clock long out of the random initial state (``dm_reset1_first``,
+  ``+first_reset=1``): the same checks.
 
 Checkers (``checkers/dotmatrix/``, bound, concurrent SVA): at most one row line high; OE
 low only with a row line high (so OE is high whenever the row lines are dark, in particular
@@ -700,7 +707,9 @@ pins equal the slot state two clocks earlier; the scroll offset inside the text 
 gap cell, 0 while the text fits, moving only at a frame boundary; FMT_BUSY exactly 80
 clocks; the formatter never starts with a swap
 pending; back-buffer writes never while locked; ``irq`` is the registered OR of status and
-enable; the APB rules through ``apb_slave_chk``.
+enable; the APB rules through ``apb_slave_chk``; the idle pins in the clock after a reset
+edge. A comparison with an earlier clock counts only when ``rst_n`` was high at that clock,
+so a reset of one clock is not taken for a change.
 
 Proofs (``formal/dotmatrix/``, SymbiYosys, k-induction, COLS = 8):
 

@@ -12,6 +12,11 @@ module dm_buffers_chk (
     input logic frame_bnd
 );
 
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $past compares the reset value with the state before.
+  logic rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
   a_no_write_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (apb_wr_en || other_wr_en || len_wr_en)
       |-> !pend)
@@ -22,11 +27,9 @@ module dm_buffers_chk (
   else $error("dotmatrix: APB and formatter write the back buffer on one clock");
 
   a_swap_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && (front != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && (front != $past(
       front
-  )) |-> $past(
+  ))) |-> $past(
       frame_bnd && pend
   ))
   else $error("dotmatrix: front buffer changed outside a frame boundary");

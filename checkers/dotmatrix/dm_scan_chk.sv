@@ -32,6 +32,10 @@ module dm_scan_chk #(
   logic       latch_q;
   logic       active_q;
   wire        shift_start = shift_active && !active_q;
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $past and $stable compare the reset value with the state before.
+  logic       rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dark_run   <= '0;
@@ -55,6 +59,12 @@ module dm_scan_chk #(
     end
   end
 
+  // The reset edge loads the idle pin values (specification, section 3).
+  a_reset_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_prev |-> (!m_col_sdata &&
+      !m_col_sclk && !m_col_latch && m_col_oe_n && (m_row == 8'd0)))
+  else $error("dotmatrix: pins not idle in the clock after a reset");
+
   a_one_row :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_row))
   else $error("dotmatrix: more than one row line high");
@@ -69,7 +79,7 @@ module dm_scan_chk #(
   else $error("dotmatrix: latch pulse while a row is lit or OE is low");
 
   a_no_direct_change :
-  assert property (@(posedge clk) disable iff (!rst_n) ((m_row != 8'd0) && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && (m_row != 8'd0) && ($past(
       m_row
   ) != 8'd0)) |-> (m_row == $past(
       m_row
@@ -77,7 +87,7 @@ module dm_scan_chk #(
   else $error("dotmatrix: row line changed from one lit row to another");
 
   a_dead_time :
-  assert property (@(posedge clk) disable iff (!rst_n) ((m_row != 8'd0) && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && (m_row != 8'd0) && ($past(
       m_row
   ) == 8'd0) && (m_row != last_row)) |-> (dark_run >= {2'd0, dead_pipe[1]}))
   else $error("dotmatrix: new row lit after %0d dark clocks, DEAD %0d", dark_run, dead_pipe[1]);
@@ -88,7 +98,9 @@ module dm_scan_chk #(
   else $error("dotmatrix: latch after %0d shift clocks, not %0d", rises, COLS);
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_col_sclk |-> $stable(m_col_sdata))
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && m_col_sclk) |-> $stable(
+      m_col_sdata
+  ))
   else $error("dotmatrix: column data changed while the shift clock was high");
 
   a_pins_follow :

@@ -10,6 +10,11 @@ module dm_scroll_chk (
     input logic [2:0] offset_col
 );
 
+  // rst_n of the previous edge: one clock of rst_n low is a complete reset, so at the first
+  // edge after it $past and $stable compare the reset value with the state before.
+  logic rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
   a_col_range :
   assert property (@(posedge clk) disable iff (!rst_n) offset_col <= 3'd5)
   else $error("dotmatrix: scroll glyph column %0d out of range", offset_col);
@@ -24,9 +29,7 @@ module dm_scroll_chk (
   else $error("dotmatrix: scroll offset not 0 while the text fits");
 
   a_only_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      rst_n
-  ) && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && !$past(
       frame_bnd
   )) |-> ($stable(
       offset_char
@@ -36,7 +39,7 @@ module dm_scroll_chk (
   else $error("dotmatrix: scroll offset moved outside a frame boundary");
 
   c_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_prev && $past(
       offset_char != 6'd0
   ) && (offset_char == 6'd0) && (offset_col == 3'd0) && scrolling);
 

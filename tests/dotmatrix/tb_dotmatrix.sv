@@ -80,6 +80,7 @@ module tb_dotmatrix #(
   longint apb_count = 0;
   int reset_count = 0;
   longint first_error_cycle = -1;
+  int first_reset_clocks = 4;  // the first reset out of the random initial state (+first_reset=N)
 
   // ---------------------------------------------------------------------------------------
   // every clock: the model takes the inputs of the edge and both are compared after it
@@ -320,6 +321,7 @@ module tb_dotmatrix #(
 
   // ---------------------------------------------------------------------------------------
   `include "dm_cases.svh"
+  `include "dm_reset1_cases.svh"
 
   initial begin
     bit [31:0] rdata;
@@ -329,7 +331,8 @@ module tb_dotmatrix #(
     model = new(COLS);
     display = new(COLS);
     $display("tb_dotmatrix: case %s, COLS %0d", case_name, COLS);
-    do_reset(4);
+    if (!$value$plusargs("first_reset=%d", first_reset_clocks)) first_reset_clocks = 4;
+    do_reset(first_reset_clocks);
     case (case_name)
       "regs": case_regs();
       "basic": case_basic();
@@ -343,6 +346,8 @@ module tb_dotmatrix #(
       "underrun": case_underrun();
       "reset": case_reset();
       "random": case_random();
+      "reset1": case_reset1();
+      "reset1_first": case_reset1_first();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     next_cycle(4);

@@ -21,7 +21,7 @@ endef
 DMV_TESTS := dm_regs dm_basic dm_fmt_samples dm_fmt_us dm_fmt_mm dm_fmt_sound1 \
              dm_fmt_sound15000 dm_fmt_sound65535 dm_fmt_flags dm_fmt_timing dm_font \
              dm_scroll dm_pixel dm_bright dm_timing dm_underrun dm_reset dm_random_s1 \
-             dm_random_s2 dm_cols8 dm_cols50 dm_cols256
+             dm_random_s2 dm_cols8 dm_cols50 dm_cols256 dm_reset1 dm_reset1_first
 TESTS       += $(DMV_TESTS)
 BLOCK_TESTS += $(DMV_TESTS)
 
@@ -47,6 +47,10 @@ $(eval $(call DMV_TEST,dm_random_s2,random,79,120,,+ops=4000))
 $(eval $(call DMV_TEST,dm_cols8,random,83,120,-GCOLS=8,+ops=2500))
 $(eval $(call DMV_TEST,dm_cols50,random,89,120,-GCOLS=50,+ops=2500))
 $(eval $(call DMV_TEST,dm_cols256,random,97,120,-GCOLS=256,+ops=1500))
+# Hard resets one clock long: while the display scans, scrolls, the formatter runs and swaps
+# are pending (three drawn clocks each), and out of the random initial state.
+$(eval $(call DMV_TEST,dm_reset1,reset1,101,120))
+$(eval $(call DMV_TEST,dm_reset1_first,reset1_first,103,120,,+first_reset=1))
 
 # Long run outside `make test`: make dm-long (a long random seed)
 $(eval $(call DMV_TEST,dm_random_long,random,4711,1800,,+ops=200000))
