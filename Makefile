@@ -15,7 +15,7 @@ RTL_FILES     := $(shell sed -e 's/\#.*//' rtl/rtl.f)
 MODEL_FILES   := $(wildcard tests/models/*.v)
 CHECKER_FILES := $(shell sed -e 's/\#.*//' checkers/checkers.f 2>/dev/null)
 HDL_FILES     := $(sort $(shell find rtl checkers tests formal flow -type f \
-                   \( -name '*.v' -o -name '*.vh' -o -name '*.sv' \)))
+                   \( -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.svh' \)))
 
 # Companion blocks: each its own top, with its file lists, tests, proofs and flow settings.
 BLOCKS        := pdm_rx dotmatrix uart_stream quad_enc loran_delay4

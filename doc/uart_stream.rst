@@ -824,6 +824,13 @@ source races      a write to each of SRC_BASE .. SRC_CFG set up one clock before
                   clocks (its own write holds the slave port on the take clock)
 registers         reset values, RW, W1C with PSTRB, every PSLVERR rule of 3.3, irq latency
 resets            hard reset and soft reset mid-character, mid-packet, during a transfer
+one-clock resets  hard reset one clock long (``us_reset1``) mid-character both ways (8E2),
+                  mid-DUMP, mid host command, during a source transfer, three drawn clocks
+                  each: pins of 2.3 in the clock after the reset edge, RTS low from the next,
+                  the reset values of 3, line quiet and master idle, then a DUMP (SEQ 0, reset
+                  source map and PPROT), a host PING, CMD_COUNT and characters both ways
+first reset       one clock out of the random initial state (``us_reset1_first``,
+                  ``+first_reset=1``): the same checks after it
 throughput        full DUMP at 3 Mbaud with CTS asserted: no idle bit time between
                   characters of the packet (measured and printed)
 system            ``loran_delay`` and ``uart_stream`` together: an impulse pair measured,
@@ -847,7 +854,8 @@ Bound checkers (``checkers/uart_stream/``, concurrent SVA under Verilator):
   BUSY covers every master transfer; ``irq`` one clock behind IRQ_STATUS AND IRQ_ENABLE.
 - One request, one source (``us_src_copy_chk``): every master transfer's address, PPROT
   and timeout come from the source registers as they were on its request's take clock; an
-  accepted source-register write saw BUSY 0 in its setup phase.
+  accepted source-register write saw BUSY 0 in its setup phase; a write whose setup phase
+  falls on a reset edge is not applied, by the slave or by the checker's copy.
 - Receiver (``us_rx_chk``): an entry is a one-clock pulse on the clock after a tick; a break
   entry has data 0 and neither FE nor PE. ``us_rx_model_chk`` runs a model of the rules of
   5.2 beside the receiver and compares every entry, flag and the idle state.

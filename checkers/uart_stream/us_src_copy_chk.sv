@@ -31,8 +31,14 @@ module us_src_copy_chk (
   logic [31:0] copy_reg[NREGS];  // the running request's copy
   logic busy_q_reg;
   logic [16:0] waits_reg;
+  logic rst_n_prev;
 
-  wire write_done = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
+  // A write has no wait state, so its setup phase is the clock before its completion; the
+  // slave drops a write set up on a reset edge, and so does the shadow.
+  wire write_done = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+      !s_apb_pslverr && rst_n_prev;
   wire [31:0] lane_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };

@@ -783,6 +783,9 @@ module tb_uart_stream #(
     end
   endfunction
 
+  // Clocks of the bench's first reset out of the random initial state (+first_reset=N).
+  int first_reset_clocks = 5;
+
   `include "tb_uart_stream_cases.svh"
 
   // ---- main ----------------------------------------------------------------------------------
@@ -790,6 +793,7 @@ module tb_uart_stream #(
     logic [15:0] crc;
     string check_string;
     if (!$value$plusargs("case=%s", case_name)) case_name = "basic";
+    if (!$value$plusargs("first_reset=%d", first_reset_clocks)) first_reset_clocks = 5;
     // the reference CRC against the check value of CRC-16/CCITT-FALSE
     check_string = "123456789";
     crc = 16'hFFFF;
@@ -798,7 +802,7 @@ module tb_uart_stream #(
     fill_source(0);
     u_host.set_divisor(6944, 0.0, 0.0);
     char_ns = 12.0 * 6944 * CLOCK_NS / 16.0;
-    hard_reset(5);
+    hard_reset(first_reset_clocks);
     run_case(case_name);
     clocks(10);
     if (u_src.protocol_errors != 0) fail("source model saw protocol errors");

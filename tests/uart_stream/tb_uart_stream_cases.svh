@@ -1681,10 +1681,14 @@
   // ---- source-register writes racing a request's take clock ---------------------------------
   `include "tb_us_race_cases.svh"
 
+  // ---- one-clock hard resets, in operation and out of the random initial state -------------
+  `include "tb_us_reset1_cases.svh"
+
   // ---- dispatcher: each case in its own process, so that each compiles as its own function
-  string case_names[18] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
+  string case_names[20] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
                             "errors", "cmd", "cmd_saturate", "starts", "resets", "throughput",
-                            "random", "race_ctrl", "race_host", "race_edge", "race_level"};
+                            "random", "race_ctrl", "race_host", "race_edge", "race_level",
+                            "reset1", "reset1_first"};
   int    case_req = -1;
   bit    case_done = 1'b0;
   int    random_iterations = 40;
@@ -1714,6 +1718,8 @@
   `US_CASE_PROCESS(15, case_race(RACE_HOST, RACE_HOST))
   `US_CASE_PROCESS(16, case_race(RACE_EDGE, RACE_EDGE))
   `US_CASE_PROCESS(17, case_race(RACE_LEVEL, RACE_LEVEL_IDLE))
+  `US_CASE_PROCESS(18, case_reset1())
+  `US_CASE_PROCESS(19, case_reset1_first())
 
   task automatic run_case(input string name);
     int id;

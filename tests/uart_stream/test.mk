@@ -4,7 +4,8 @@
 US_BENCH_FILES := $(call block_rtl,uart_stream) $(call block_chk,uart_stream) \
                   tests/uart_stream/us_host_model.sv tests/uart_stream/us_src_model.sv \
                   tests/uart_stream/tb_uart_stream.sv
-US_BENCH_DEPS  := tests/uart_stream/tb_uart_stream_cases.svh tests/uart_stream/tb_us_race_cases.svh
+US_BENCH_DEPS  := tests/uart_stream/tb_uart_stream_cases.svh tests/uart_stream/tb_us_race_cases.svh \
+                  tests/uart_stream/tb_us_reset1_cases.svh
 
 # name, case, seed, extra Verilator flags, timeout
 define US_TEST
@@ -38,6 +39,10 @@ $(eval $(call US_TEST,us_race_ctrl,race_ctrl,24,-GREC_PAIRS=64,120))
 $(eval $(call US_TEST,us_race_host,race_host,25,-GREC_PAIRS=64,120))
 $(eval $(call US_TEST,us_race_edge,race_edge,26,-GREC_PAIRS=64,120))
 $(eval $(call US_TEST,us_race_level,race_level,27,-GREC_PAIRS=64,120))
+# Hard resets one clock long: in operation (a character on the line, a packet, a host
+# command, a source transfer, each at three drawn clocks) and out of the random initial state.
+$(eval $(call US_TEST,us_reset1,reset1,28,-GREC_PAIRS=64,240))
+$(eval $(call US_TEST,us_reset1_first,reset1_first +first_reset=1,29,-GREC_PAIRS=64,120))
 
 # Outside `make test`: CMD_COUNT saturation (65 540 characters) and a long random seed.
 US_LONG_TESTS := us_cmd_saturate us_random_long
