@@ -1005,6 +1005,23 @@ ld4_top_end_poll       records that complete before the window (PRETRIG 2041, WI
 ld4_top_abort_publish  ABORT writes on ready's clock and the clock after, the record still
                        running, the previous set unread and read: no RESULT cause, no
                        overrun, the overrun of a later set as 8.5 gives it
+ld4_top_reset_sweep    one-clock hard resets (rst_n low on one edge) in ACQUIRE, on phases
+                       drawn from a fixed seed: in the first, a middle and the next-to-last
+                       sweep, in a frame, on the strobe and the record write, between two
+                       sweeps; THRESH .. WINDOW, CTRL, IRQ_ENABLE, both indexes, sticky
+                       errors, causes, irq and earlier results away from their reset values.
+                       After each: the pins and every register at the reset values of 8.1,
+                       8.3 and 9, readback refused, then a measurement's results against the
+                       model; the last measurement read back in full
+ld4_top_reset_publish  the same in the last sweep's period: while the peak finders run, on
+                       their done, while the interpolator runs, on the clocks of ready, the
+                       publish and done, and with the new result shown, the record running
+ld4_top_reset_read     one-clock hard resets in the first wait state of a BUF_DATA and of a
+                       CORR_DATA read, idle with a result and a record shown and both
+                       indexes mid-way: reset values, then a measurement read back in full
+ld4_top_reset_first    the first reset out of the random initial state lasting one clock:
+                       the pins and registers at their reset values (CONFIG 0x041058C0),
+                       then a measurement read back in full
 =====================  ======================================================================
 
 12.2 Checkers
@@ -1046,6 +1063,10 @@ the new parameters  ``meas_ctrl_chk`` and ``apb_slave_chk`` bound to this top's 
                     ``corr`` each lane's write-back value is its own sum and no lane
                     overflows
 ==================  ==========================================================================
+
+A comparison with an earlier clock counts only when ``rst_n`` was high at that clock, so a
+reset of one clock is not taken for a change; a hard reset cancels a divide in progress, and
+RESULT_VALID rising within two clocks of a reset edge fails.
 
 12.3 Proofs (SymbiYosys)
 ------------------------

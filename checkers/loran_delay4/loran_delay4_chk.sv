@@ -60,6 +60,14 @@ module loran_delay4_chk #(
     end
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at 2: $past(x, N) reads a
+  // clock after that reset edge only while this is at least N.
+  logic [1:0] out_of_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_of_reset_reg <= 2'd0;
+    else if (out_of_reset_reg != 2'd2) out_of_reset_reg <= out_of_reset_reg + 2'd1;
+  end
+
   // A publish of the measurement in ACQUIRE, remembered until it leaves ACQUIRE.
   logic acquire_prev_reg;
   logic acquire_published_reg;
@@ -120,13 +128,14 @@ module loran_delay4_chk #(
   else $error("loran_delay4: interpolation ready with the measurement in state %0d", meas_state);
 
   // RESULT_VALID rises on the publish clock, 2 clocks after ready, on which every result and
-  // so STATUS.OUT_OF_RANGE change: no STATUS word pairs it with an earlier result's flags.
+  // so STATUS.OUT_OF_RANGE change: no STATUS word pairs it with an earlier result's flags. A
+  // ready before a reset edge is not this run's: a rise within 2 clocks of one fails.
   property p_result_valid_on_publish;
     @(posedge clk) disable iff (!rst_n) $rose(
         result_valid
     ) |-> interp_done && $past(
         interp_ready, 2
-    );
+    ) && out_of_reset_reg == 2'd2;
   endproperty
   a_result_valid_on_publish :
   assert property (p_result_valid_on_publish)

@@ -647,9 +647,247 @@ def ld4_top_stats():
     b.write()
 
 
+# ---- one-clock hard resets -------------------------------------------------------------
+# rst_n low on one edge is a complete hard reset (section 9 sets no minimum length). Each
+# reset below is followed by the bench's check of the pins and registers against their reset
+# values (+reset_check), the model's view of sample 0 and a measurement checked against it.
+RESET_LOW = 1
+SPIKE = 100.0  # channel 0's one loud sample in a checked measurement
+READ_VISIT = 120  # readback reads per register visit: at most 600 clocks, two periods apart
+
+
+def reset_one_clock(b, n, phase):
+    """rst_n low on the edge after the edge of `phase` in period n only. The plan counts an
+    edge as n x SAMPLE_DIV + phase; the model keeps its ops clear of the strobe, the sweep and
+    the publish, so a reset there is written from the next period, as a negative phase."""
+    if l4.QUIET_LOW <= phase <= l4.QUIET_HIGH:
+        n, phase = n + 1, phase - b.sample_div
+    b.extend_to(n + 1)
+    b.v = b.v[:, :n + 1]  # the segment's waveform ends with the period of the reset
+    b.hard_reset(n, phase, RESET_LOW)
+
+
+def restart_visit(b):
+    """Sample 0 after a hard reset as the model sees it: the stream restarted (SAMPLE_COUNT,
+    LIVE, LIVE_HI), idle and unprimed, no cause, no result."""
+    read, _ = reg_ops(b)
+    b.extend_to(2)
+    b.op("at", 0)
+    for name in ("STATUS", "SAMPLE_COUNT", "LIVE", "LIVE_HI", "IRQ_STATUS", "TRIG_TIME",
+                 "P2_FRAC"):
+        read(name)
+    b.free_at = 1
+
+
+def spike_measurement(b, lags, window):
+    """A measurement configured and armed from b.free_at, triggered by software on its first
+    primed sample T. x0 has one +100 sample inside the window and channel p one loud sample
+    lags[p - 1] later, so R_p peaks at that lag. On the window's last sample the model checks
+    STATUS, the causes, the trigger time, the live samples and every result register; an
+    ABORT then ends it, its record still running."""
+    read, write = reg_ops(b)
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=0, window=window, ch_en=0)
+    a0 = n_cfg + 1
+    b.op("arm", a0, 0)
+    b.op("swtrig")
+    b.extend_to(b.enable_sample(a0) + 2)
+    trig = b.trigger_of(a0, b.enable_sample(a0) + 1)
+    check = trig + window - 1
+    b.extend_to(check + 2)
+    spike_at = trig - lm.MAX_LAG + int(b.rng.integers(0, window))
+    b.v[0, spike_at] = SPIKE
+    for pair, lag in enumerate(lags, 1):
+        b.v[pair, spike_at + lag] = float(b.rng.uniform(50.0, 100.0))
+    b.op("at", check)
+    for name in ("STATUS", "IRQ_STATUS", "TRIG_TIME", "SAMPLE_COUNT", "LIVE", "LIVE_HI",
+                 "RESULT_LAG", "PEAK_VALUE", "PEAK_PREV", "PEAK_NEXT"):
+        read(name)
+    for pair in range(1, l4.NUM_PAIRS + 1):
+        for field in l4.PAIR_FIELDS:
+            read(f"P{pair}_{field}")
+    write("CTRL", lm.CTRL_ABORT)
+    read("STATUS")
+    b.free_at = check + 1
+
+
+def far_measurement(b, window, delays):
+    """A measurement configured and armed from b.free_at with what a hard reset clears away
+    from its reset value: THRESH, HOLDOFF, PRETRIG 0, WINDOW, CTRL (channel 0 disabled,
+    AUTO_REARM), IRQ_ENABLE, both readback indexes; bad leading bits on channels 1 and 3
+    (sticky errors, ADC_ERR cause), the earlier results held, and an impulse that triggers it
+    (TRIGGERED, FIRST_CH, TRIG_TIME, TRIG cause, irq high). Returns its trigger sample T:
+    sweep j of the window runs in period T + j."""
+    _, write = reg_ops(b)
+    n_cfg = b.free_at
+    b.config(n_cfg, level_hyst_shift=(40, 12, 3), holdoff=int(b.rng.integers(3, 20)),
+             pretrig=0, window=window, ch_en=0xE, auto_rearm=True)
+    write("CORR_INDEX", int(b.rng.integers(1, l4.CORR_ENTRIES)))
+    write("BUF_INDEX", int(b.rng.integers(1, lm.BUF_DEPTH)))
+    a0 = n_cfg + 1
+    for channel, frame in ((1, a0 + 1), (3, a0 + 2)):
+        b.op("badlead", channel, frame, hex(0x5))
+    b.op("arm", a0, 0)
+    onset = b.add_impulse(b.enable_sample(a0) + 2, delays, tail=lm.MAX_LAG + 200)
+    return b.trigger_of(a0, onset + max(0, max(delays)) + 4)
+
+
+def far_snapshot(b, n):
+    """The registers of the far measurement on the period before its reset, checked against
+    the model: what the reset must clear."""
+    read, _ = reg_ops(b)
+    b.op("at", n)
+    for name in ("STATUS", "IRQ_STATUS", "IRQ_ENABLE", "CTRL", "THRESH", "HOLDOFF", "PRETRIG",
+                 "WINDOW", "TRIG_TIME", "SAMPLE_COUNT", "LIVE", "LIVE_HI", "BUF_INDEX",
+                 "CORR_INDEX", "P3_FRAC"):
+        read(name)
+
+
+def random_lags(b, span=lm.MAX_LAG - 1):
+    return tuple(int(lag) for lag in b.rng.integers(-span, span + 1, l4.NUM_PAIRS))
+
+
+def reset_rounds(b, resets):
+    """For each (window, sweep, phases) of `resets`: a checked measurement, a far one, and a
+    one-clock reset on a phase drawn from `phases` in the period of sweep `sweep` of its
+    window (a function of the window). After the last, a measurement read back in full."""
+    for window_range, sweep_of, phases in resets:
+        restart_visit(b)
+        spike_measurement(b, random_lags(b), int(b.rng.integers(4, 17)))
+        window = int(b.rng.integers(*window_range))
+        trig = far_measurement(b, window, random_lags(b, 40))
+        phase = int(b.rng.integers(phases[0], phases[1] + 1))
+        period = trig + sweep_of(window)
+        far_snapshot(b, period - 1)
+        reset_one_clock(b, period, phase)
+    restart_visit(b)
+    b.impulse_case(random_lags(b, 120))
+
+
+def middle(window):
+    return window // 2
+
+
+def ld4_top_reset_sweep():
+    """One-clock hard resets in ACQUIRE while the three pairs' correlators sweep (history reads
+    from phase 74, write-backs 79..371): in the first sweep, which writes without reading, a
+    middle one and the one before the last; in a middle sweep's period also in the frame, on
+    the strobe, the tag and the record write (70..73) and between two sweeps."""
+    b = Builder("ld4_top_reset_sweep", 412, sample_div=CORNERS_SAMPLE_DIV)
+    windows = (8, 25)
+    last_window = b.sample_div - 1
+    reset_rounds(b, ((windows, lambda w: 0, (74, 371)),
+                     (windows, middle, (74, 371)),
+                     (windows, lambda w: w - 2, (74, 371)),
+                     (windows, middle, (4, 61)),
+                     (windows, middle, (66, 73)),
+                     (windows, middle, (372, last_window))))
+    b.write()
+
+
+def ld4_top_reset_publish():
+    """One-clock hard resets in the period of the last sweep: while the peak finders run
+    (79..371), on the clock of their done, while the interpolator runs, on ready's clock, on
+    the publish clock and on done's clock (rst_n low on the edges of phases 441, 442, 443),
+    and with the new result shown, the record still running."""
+    b = Builder("ld4_top_reset_publish", 413, sample_div=CORNERS_SAMPLE_DIV)
+    windows = (1, 7)
+
+    def last(window):
+        return window - 1
+
+    def shown(window):
+        return window
+
+    # rst_n falls after the edge of phase p and is sampled low on the edge of phase p + 1.
+    # The model's clock constants name the edge that ends a pulse's clock: PEAK_DONE - 1
+    # resets on peak's done, READY - 1 on ready's, PUBLISH - 2 on the publish clock and
+    # PUBLISH - 1 on done's.
+    reset_rounds(b, ((windows, last, (80, 370)),
+                     (windows, last, (lm.PEAK_DONE - 1, lm.PEAK_DONE - 1)),
+                     (windows, last, (lm.PEAK_DONE, l4.READY - 3)),
+                     (windows, last, (l4.READY - 1, l4.READY - 1)),
+                     (windows, last, (l4.PUBLISH - 2, l4.PUBLISH - 2)),
+                     (windows, last, (l4.PUBLISH - 1, l4.PUBLISH - 1)),
+                     (windows, shown, (0, b.sample_div - 1))))
+    b.write()
+
+
+def natural_measurement(b, delays, pretrig, window):
+    """A measurement configured and armed from b.free_at that ends on its own; returns the
+    sample after its end (section 7: the record and the window both done)."""
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=pretrig, window=window)
+    a0 = n_cfg + 1
+    onset = b.add_impulse(b.enable_sample(a0), delays)
+    b.op("arm", a0, 0)
+    trig = b.trigger_of(a0, onset + max(0, max(delays)) + 4)
+    end = max(trig + window - 1, trig + lm.BUF_DEPTH - 1 - pretrig)
+    b.extend_to(end + 2 * lm.READBACK_PERIODS)
+    return end + 1
+
+
+def readback_visits(b, name, count, start):
+    """`count` reads of a readback register in visits of READ_VISIT from sample `start`;
+    returns the sample of the next visit."""
+    read, _ = reg_ops(b)
+    for first in range(0, count, READ_VISIT):
+        b.op("at", start)
+        for _ in range(min(READ_VISIT, count - first)):
+            read(name)
+        start += 2
+    return start
+
+
+def ld4_top_reset_read():
+    """One-clock hard resets in a readback with a result shown (IDLE, RESULT_VALID,
+    RECORD_READY, both indexes mid-way): rst_n low in the first wait state of a BUF_DATA read
+    (+cut_readback), after the correlations and part of the record were read back; then a
+    measurement read back in full, and a reset in the wait state of a CORR_DATA read."""
+    b = Builder("ld4_top_reset_read", 414, sample_div=CORNERS_SAMPLE_DIV)
+    read, write = reg_ops(b)
+    restart_visit(b)
+    after = natural_measurement(b, (33, -90, 128), pretrig=256, window=600)
+    b.op("at", after)
+    for name in ("STATUS", "IRQ_STATUS", "TRIG_TIME", "RESULT_LAG", "PEAK_VALUE"):
+        read(name)
+    for pair in range(1, l4.NUM_PAIRS + 1):
+        for field in l4.PAIR_FIELDS:
+            read(f"P{pair}_{field}")
+    write("CORR_INDEX", 0)
+    write("BUF_INDEX", 0)
+    visit = readback_visits(b, "CORR_DATA", l4.CORR_ENTRIES, after + 2)
+    visit = readback_visits(b, "BUF_DATA", int(b.rng.integers(600, 1400)), visit)
+    # The last visit's 20 reads end by phase 600; the reset's read starts on phase 640.
+    readback_visits(b, "BUF_DATA", 20, visit)
+    reset_one_clock(b, visit, 640)
+    restart_visit(b)
+    b.impulse_case((-12, 71, -140))
+    visit = b.free_at
+    b.op("at", visit)
+    write("CORR_INDEX", int(b.rng.integers(1, l4.CORR_ENTRIES - 20)))
+    for _ in range(20):
+        read("CORR_DATA")
+    reset_one_clock(b, visit, 640)
+    restart_visit(b)
+    spike_measurement(b, random_lags(b), 9)
+    b.write()
+
+
+def ld4_top_reset_first():
+    """The first reset out of the random initial state lasting one clock
+    (+first_reset_clocks=1): the pins and registers at their reset values, CONFIG's at the
+    default SAMPLE_DIV, then a measurement read back in full."""
+    b = Builder("ld4_top_reset_first", 415)
+    restart_visit(b)
+    b.impulse_case((-61, 17, 104))
+    b.write()
+
+
 GENERATORS = (ld4_top_impulse, ld4_top_frac, ld4_top_corners, ld4_top_resets, ld4_top_aborts,
               ld4_top_regs, ld4_top_stats, ld4_top_unlock, ld4_top_status_poll, ld4_top_end_poll,
-              ld4_top_abort_publish)
+              ld4_top_abort_publish, ld4_top_reset_sweep, ld4_top_reset_publish,
+              ld4_top_reset_read, ld4_top_reset_first)
 
 
 def main():

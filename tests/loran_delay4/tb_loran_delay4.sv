@@ -1,7 +1,7 @@
 // Top-level bench of loran_delay4: plays four-channel NumPy waveforms through four serial-ADC
 // models and runs a plan annotated by ld4_model.py: registers, the three pairs' results,
 // correlations and the record read back over APB; output, sweep and publish timing; APB rules;
-// STATUS polls around a publish.
+// STATUS polls around a publish; pins and registers against their reset values after a reset.
 `include "loran_delay4_defs.vh"
 
 module tb_loran_delay4 #(
@@ -118,6 +118,58 @@ module tb_loran_delay4 #(
     end
   end
 
+  // ---- bench options ------------------------------------------------------------------------
+  // +reset_check: after every hard reset, the pins and registers against the page's reset
+  // values. +first_reset_clocks=N: clocks of the first reset out of the random initial state.
+  // +cut_readback: a one-clock hard reset that follows a readback read of the plan falls in
+  // the first wait state of one more read of that register.
+  bit reset_check = 1'b0;
+  bit cut_readback = 1'b0;
+  int first_reset_clocks = RESET_CLOCKS;
+
+  initial begin
+    reset_check  = $test$plusargs("reset_check");
+    cut_readback = $test$plusargs("cut_readback");
+    void'($value$plusargs("first_reset_clocks=%d", first_reset_clocks));
+  end
+
+  // ---- hard resets: length and what the block was doing on the first low edge --------------
+  int reset_low_edges = 0;
+  int resets_seen = 0;
+  int one_clock_resets = 0;
+  longint ready_at = -1;
+  string reset_scene = "the random initial state";
+  string interp_scene = "";
+
+  always @(posedge clk) begin
+    if (dut.interp_ready) ready_at <= abs_cycle;
+    if (!rst_n) begin
+      reset_low_edges <= prev_rst_n || !reset_seen ? 1 : reset_low_edges + 1;
+      if (prev_rst_n && reset_seen) begin
+        reset_scene <= $sformatf(
+            "phase %0d of sample %0d: STATE %0d, %0d write-backs into a sweep",
+            seg_edges % SAMPLE_DIV,
+            seg_edges / SAMPLE_DIV,
+            dut.meas_state,
+            sweep_pos
+        );
+        interp_scene <= $sformatf(
+            ", ld4_interp busy %b, its ready %0d clocks earlier, RESULT_VALID %b",
+            dut.u_interp.busy,
+            dut.interp_ready ? 0 : (ready_at < 0 ? -1 : int'(abs_cycle - ready_at)),
+            dut.result_valid
+        );
+      end
+    end else if (!prev_rst_n && reset_seen) begin
+      resets_seen <= resets_seen + 1;
+      if (reset_low_edges == 1) one_clock_resets <= one_clock_resets + 1;
+      if (reset_check)
+        $display(
+            "reset: rst_n low on %0d edge(s), from %s%s", reset_low_edges, reset_scene, interp_scene
+        );
+    end
+  end
+
   // ---- outputs: values in reset, sclk and start phases, trig_out, the start period ---------
   longint last_start = -1;
   bit start_after_reset = 1'b1;
@@ -130,6 +182,14 @@ module tb_loran_delay4 #(
     if (reset_seen && !prev_rst_n) begin
       if (m_adc_sclk || m_adc_start || trig_out || irq)
         fail("sclk, start, trig_out or irq is not 0 during reset");
+      // The APB response flops in reset: no wait state, no error, no read data.
+      if (reset_check && (s_apb_pready !== 1'b1 || s_apb_pslverr !== 1'b0 || s_apb_prdata !== '0))
+        fail($sformatf(
+             "PREADY %b, PSLVERR %b, PRDATA %08h in reset, expected 1, 0, 0",
+             s_apb_pready,
+             s_apb_pslverr,
+             s_apb_prdata
+             ));
     end else if (reset_seen) begin
       int phase;
       phase = prev_edge % SAMPLE_DIV;
@@ -236,6 +296,7 @@ module tb_loran_delay4 #(
       (s_apb_paddr == `L4_REG_BUF_DATA || s_apb_paddr == `L4_REG_CORR_DATA);
 
   always @(posedge clk) begin
+    if (!rst_n) apb_waits <= 0;  // a reset cuts a transfer in its wait states
     if (reset_seen && prev_rst_n && rst_n) begin
       if (s_apb_psel && s_apb_penable) begin
         if (!s_apb_pready) begin
@@ -355,6 +416,71 @@ module tb_loran_delay4 #(
     seg_offset = offset;
     seg_length = length;
     ->segment_start;
+  endtask
+
+  // A one-clock hard reset in the first wait state of a read of `addr`: the setup phase ends
+  // on the edge of `phase` in period n and rst_n is low on the next edge, on which the master,
+  // reset by the same PRESETn, drops PSEL and PENABLE. The master then idles for one clock.
+  int cut_reads = 0;
+
+  task automatic cut_read_reset(input int n, input int phase, input logic [11:0] addr,
+                                input int offset, input int length);
+    wait_edge(n, phase - 1);
+    s_apb_paddr = addr;
+    s_apb_pwrite = 1'b0;
+    s_apb_pstrb = 4'b0000;
+    s_apb_pwdata = $urandom;
+    s_apb_pprot = 3'($urandom);
+    {s_apb_psel, s_apb_penable} = 2'b10;
+    tick();
+    s_apb_penable = 1'b1;
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (s_apb_pready !== 1'b0)
+      fail($sformatf("read of %03h has no wait state for the reset to cut", addr));
+    tick();
+    {s_apb_psel, s_apb_penable} = 2'b00;
+    hard_reset(0, offset, length);
+    cut_reads++;
+    tick();
+  endtask
+
+  // The reset column of the register map (section 8.1) and the pair blocks (8.3). CONFIG's
+  // value is the page's formula: NS_PER_SAMPLE = 20 x SAMPLE_DIV, FRAC_BITS 16, 4 channels
+  // (0x041058C0 at the default SAMPLE_DIV).
+  function automatic logic [31:0] page_reset_value(input logic [11:0] addr);
+    case (addr)
+      12'h000: page_reset_value = 32'h4C34_0100;  // ID: "L4", version 1.0
+      12'h004: page_reset_value = 32'h0000_0F00;  // CTRL: CH_EN 1111, no AUTO_REARM
+      12'h014: page_reset_value = 32'h0004_0820;  // THRESH: LEVEL 32, HYST 8, SHIFT 4
+      12'h01C: page_reset_value = 32'h0000_0100;  // PRETRIG 256
+      12'h020: page_reset_value = 32'h0000_0400;  // WINDOW 1024
+      12'h054: page_reset_value = {8'h04, 8'd16, 16'(20 * SAMPLE_DIV)};  // CONFIG
+      default: page_reset_value = 32'h0000_0000;
+    endcase
+  endfunction
+
+  // Every register read right after a hard reset and checked against the page: SAMPLE_COUNT,
+  // LIVE and LIVE_HI first, done before the first tagged sample (phase 72) changes them; STATUS
+  // 0 (IDLE, unprimed, no trigger, result or record, sticky errors clear); BUF_DATA and
+  // CORR_DATA refused with no record and no result, their indexes left at 0.
+  int reset_checks = 0;
+
+  task automatic check_reset_values();
+    logic [11:0] order[$];
+    order = '{12'h038, 12'h03C, 12'h050};
+    for (int addr = 12'h000; addr <= 12'h054; addr += 4)
+      if (addr != 12'h038 && addr != 12'h03C && addr != 12'h050 && addr != 12'h044 &&
+        addr != 12'h04C)
+        order.push_back(12'(addr));
+    for (int addr = 12'h080; addr <= 12'h0DC; addr += 4) order.push_back(12'(addr));
+    foreach (order[i])
+      apb_expect(1'b0, order[i], 0, 0, 1'b0, page_reset_value(order[i]), "after a hard reset");
+    apb_expect(1'b0, 12'h044, 0, 0, 1'b1, 0, "BUF_DATA with no record after a hard reset");
+    apb_expect(1'b0, 12'h04C, 0, 0, 1'b1, 0, "CORR_DATA with no result after a hard reset");
+    apb_expect(1'b0, 12'h040, 0, 0, 1'b0, 0, "BUF_INDEX after a refused BUF_DATA read");
+    apb_expect(1'b0, 12'h048, 0, 0, 1'b0, 0, "CORR_INDEX after a refused CORR_DATA read");
+    reset_checks++;
   endtask
 
   // ---- measurements -----------------------------------------------------------------------
@@ -568,6 +694,9 @@ module tb_loran_delay4 #(
   // ---- the plan ---------------------------------------------------------------------------
   initial begin
     string plan_path, wave_path, op;
+    logic [11:0] readback_addr;
+    bit readback_last;
+    readback_last = 1'b0;
     if (!$value$plusargs("plan=%s", plan_path) || !$value$plusargs("wave=%s", wave_path)) begin
       $display("FAIL no +plan= or +wave= file");
       $finish;
@@ -593,15 +722,21 @@ module tb_loran_delay4 #(
           int offset, length;
           offset = next_hex();
           length = next_hex();
-          hard_reset(RESET_CLOCKS, offset, length);
+          hard_reset(first_reset_clocks, offset, length);
+          if (reset_check) check_reset_values();
         end
         "hardreset": begin
           // sample, phase, clocks held low, then the new segment's offset and length
           int fields[5];
           foreach (fields[i]) fields[i] = next_hex();
-          wait_edge(fields[0], fields[1]);
-          hard_reset(fields[2], fields[3], fields[4]);
+          if (cut_readback && readback_last && fields[2] == 1) begin
+            cut_read_reset(fields[0], fields[1], readback_addr, fields[3], fields[4]);
+          end else begin
+            wait_edge(fields[0], fields[1]);
+            hard_reset(fields[2], fields[3], fields[4]);
+          end
           ctrl_mode = `L4_CTRL_RESET;
+          if (reset_check) check_reset_values();
         end
         "badlead": begin
           lead_channel = next_hex();
@@ -656,6 +791,9 @@ module tb_loran_delay4 #(
           exp_data = next_hex();
           apb_expect(write[0], addr[11:0], wdata, strb[3:0], exp_err[0], exp_data, "plan");
           plan_accesses++;
+          readback_addr = addr[11:0];
+          readback_last = !write[0] && !exp_err[0] &&
+              (addr[11:0] == `L4_REG_BUF_DATA || addr[11:0] == `L4_REG_CORR_DATA);
           if (write[0] && addr[11:0] == `L4_REG_CTRL && !exp_err[0]) begin
             logic [31:0] lanes;
             lanes = strb_mask(strb[3:0]) & CTRL_MODE_BITS;
@@ -668,6 +806,7 @@ module tb_loran_delay4 #(
           break;
         end
       endcase
+      if (op != "apb") readback_last = 1'b0;
     end
     report();
     $finish;
@@ -729,6 +868,16 @@ module tb_loran_delay4 #(
     end
     if (cases == 0 && plan_accesses == 0 && poll_words == 0)
       fail("no measurement, access or poll checked");
+    if (reset_check)
+      $display(
+          "%s: %0d hard resets (%0d of one clock, %0d in a read), %0d reset-value checks",
+          test_name,
+          resets_seen,
+          one_clock_resets,
+          cut_reads,
+          reset_checks
+      );
+    if (reset_check && reset_checks == 0) fail("no reset values checked after a hard reset");
     if (fail_count == 0)
       $display(
           "PASS %0d measurements, %0d pairs, %0d plan accesses, %0d polled STATUS words (%0d %s)",

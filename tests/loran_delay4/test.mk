@@ -38,6 +38,19 @@ $(eval $(call L4_TOP_TEST,ld4_top_unlock,768,300))
 $(eval $(call L4_TOP_TEST,ld4_top_status_poll,768,450))
 $(eval $(call L4_TOP_TEST,ld4_top_end_poll,768,450))
 $(eval $(call L4_TOP_TEST,ld4_top_abort_publish,768,450))
+# One-clock hard resets (rst_n low on one edge) in the sweeps, around the peak, the
+# interpolation and the publish, and in a readback with a result shown; the first reset out
+# of the random initial state lasting one clock, at the default SAMPLE_DIV (CONFIG's reset
+# value). After each reset the bench checks the pins and registers against their reset
+# values, then a measurement against the model.
+$(eval $(call L4_TOP_TEST,ld4_top_reset_sweep,768,300))
+$(eval $(call L4_TOP_TEST,ld4_top_reset_publish,768,300))
+$(eval $(call L4_TOP_TEST,ld4_top_reset_read,768,300))
+$(eval $(call L4_TOP_TEST,ld4_top_reset_first,1136,300))
+ld4_top_reset_sweep.args += +reset_check
+ld4_top_reset_publish.args += +reset_check
+ld4_top_reset_read.args += +reset_check +cut_readback
+ld4_top_reset_first.args += +reset_check +first_reset_clocks=1
 
 # The tone case's record, dumped by the bench, checked through its spectrum.
 ld4_top_corners.post := $(L4_MODEL) $(L4_CASES)/ld4_top_corners.plan --fft .
