@@ -85,6 +85,23 @@ top_corners         delay exactly -146 and +146 (OUT_OF_RANGE); an impulse on th
                     captured by software trigger with an FFT bin check on the record
 top_resets          hard reset and soft reset in mid-frame; re-arm; start period exactly
                     1136 clocks with zero jitter across all three; measurement after each
+top_reset1_acquire  one-clock hard resets (``rst_n`` low at one edge) in ACQUIRE, on clocks
+                    drawn from the seed: mid-frame, on the sample strobe, mid-sweep, in the
+                    last sweep while the peak runs; after each, every register (read before
+                    sample 0) and output pin at its reset value, then a measurement against
+                    the model
+top_reset1_publish  the same with the reset edge on the clock that raises ``win_done``, the
+                    ``win_done`` clock, the clock between and the publish clock
+top_reset1_end      the same on the clock after a publish, and on the publish clock of a
+                    measurement whose record is complete (it ends on that clock)
+top_reset1_regs     one-clock hard resets with a result, a record, IRQ_STATUS, ``irq`` and
+                    sticky errors held and every register away from its reset value, meeting
+                    a BUF_DATA and a CORR_DATA readback in their wait states and an ARM write
+                    on its completing edge; reset values and a measurement after each
+top_reset1_writes   the same, meeting a BUF_INDEX write on its completing edge, one clock
+                    after an IRQ_ENABLE write, and with the bus idle
+top_reset1_first    the first reset out of the random initial state lasting one clock: reset
+                    values, then a measurement against the model
 top_stats           fixed-seed run of 40 noisy impulse pairs: share of cases whose lag
                     equals the model's (target at least 95 %), every miss printed; built
                     at SAMPLE_DIV = 768, the shortest legal period, to fit its 40

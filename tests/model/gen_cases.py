@@ -1334,9 +1334,197 @@ def top_random_long():
     top_random_plan("top_random_long", 703, 80)
 
 
+# ---- top_reset1: one-clock hard resets in operation, a measurement after each ----------------
+RESET1_SAMPLE_DIV = 768  # the build's SAMPLE_DIV (test.mk): an edge named past its period
+IRQ_ALL = lm.IRQ_TRIG | lm.IRQ_RESULT | lm.IRQ_RECORD | lm.IRQ_ADC_ERR
+# Mid-frame, mid-period and idle clocks of the period, for resets outside a measurement.
+RESET1_IDLE_REGIONS = ((4, 57), (lm.TAG_PHASE + 12, 400), (420, RESET1_SAMPLE_DIV - 8))
+HELD_READS = ("STATUS", "IRQ_STATUS", "SAMPLE_COUNT", "TRIG_TIME", "LIVE", "RESULT_LAG",
+              "BUF_INDEX", "CORR_INDEX")
+
+
+def reset1_measurement(b):
+    """A measurement after a reset (the bench has checked the reset values in period 0): an
+    impulse pair of random delay, everything read back and checked against the model."""
+    delay = int(b.rng.integers(-140, 141))
+    result, _ = b.impulse_case(delay=delay, pretrig=int(b.rng.choice([256, 300, 400])),
+                               window=int(b.rng.choice([300, 512])))
+    assert result["lag"] == delay, (b.name, result["lag"], delay)
+
+
+def reset1_armed(b, window, pretrig=0, delay=None):
+    """Arm a measurement after the last one's readback, every interrupt enabled, both channels
+    moved off 0 from a0 on (so that the baselines are too) and an impulse pair on the first
+    enabled samples: returns its first sample p, the trigger sample."""
+    n_cfg = b.free_at
+    b.config(n_cfg, pretrig=pretrig, window=window, irq_enable=IRQ_ALL)
+    a0 = n_cfg + 1
+    p = b.enable_sample(a0) + int(b.rng.integers(0, 8))
+    if delay is None:
+        delay = int(b.rng.integers(-140, 141))
+    b.extend_to(p + max(window, 160 + abs(delay)) + 10)
+    for channel, offset in enumerate((b.rng.integers(8, 17), -b.rng.integers(8, 17))):
+        b.add(channel, a0, np.full(b.length() - a0, float(offset)))
+    shape = burst(90.0, 25.0, 0.07)
+    lead, other = (0, 1) if delay >= 0 else (1, 0)
+    b.add(lead, p, shape)
+    b.add(other, p + abs(delay), 0.85 * shape)
+    b.op("arm", a0, 0)
+    return p
+
+
+def reset1_held(b, n, trig=None, state=lm.STATE_ACQUIRE):
+    """Registers read in period n, before a reset in period n + 1, against the model: STATUS,
+    interrupts, counters, LIVE, the result and the indexes, away from their reset values."""
+    b.op("at", n)
+    for name in HELD_READS:
+        b.op("apb", 0, hex(lm.REG[name]), 0, 0)
+    b.op("irqpin")
+    model = b.run_model()
+    assert model.state() == state, (b.name, n, model.state())
+    if trig is not None:
+        assert model.meas.trig == trig, (b.name, n, model.meas.trig, trig)
+    irq_line = model.out[-2].split()
+    assert irq_line[0] == "irqpin" and irq_line[1] == "1", (b.name, n, irq_line)
+
+
+def reset1_hard(b, n, phase, past_period=False):
+    """Close the segment with a one-clock hard reset, rst_n low at the one edge after the edge
+    of phase `phase` in period n, and open the next. With past_period the edge is named as
+    phase + SAMPLE_DIV of period n - 1, the same edge of the build: the model, which declines a
+    reset on the clocks of the sample strobe or of a window's end (the measurement in flight
+    ends one way or another there, on the exact clock), then takes it after the last sample
+    it has tagged. Nothing of that measurement outlives the reset, and these plans count no
+    events across resets (no tally)."""
+    b.extend_to(n + 2)
+    b.trim(n + 2)
+    b.close_segment()
+    if past_period:
+        b.new_segment(["hardreset", str(n - 1), str(phase + RESET1_SAMPLE_DIV), "1"])
+    else:
+        b.new_segment(["hardreset", str(n), str(phase), "1"])
+
+
+def top_reset1_acquire():
+    """One-clock hard resets in ACQUIRE, on clocks drawn from the seed in each part of the
+    period: mid-frame, on the sample strobe and the tagged sample's entry, mid-sweep, and in
+    the last sweep of the window while the peak runs; each followed by the reset values (the
+    bench) and a measurement against the model."""
+    b = Builder("top_reset1_acquire", 1101)
+    rng = b.rng
+    window = 200
+    cases = (("sweep", (4, 57), False), ("sweep", (lm.SAMPLE_PHASE - 4, lm.TAG_PHASE + 9), True),
+             ("sweep", (lm.TAG_PHASE + 12, lm.WIN_DONE - 12), False),
+             ("last", (lm.TAG_PHASE + 12, lm.WIN_DONE - 12), False))
+    for where, (low, high), past_period in cases:
+        trig = reset1_armed(b, window)
+        n = trig + (int(rng.integers(20, window - 20)) if where == "sweep" else window - 1)
+        phase = int(rng.integers(low, high))
+        reset1_held(b, n - 1, trig)
+        print(f"  hard reset after sample {n} phase {phase}: sweep {n - trig} of {window}")
+        reset1_hard(b, n, phase, past_period)
+        reset1_measurement(b)
+    write_test(b)
+
+
+def reset1_window_end(b, cases):
+    """Hard resets whose edge is a given clock of a window's last sweep; the edge is the one
+    after the named phase."""
+    for reset_edge, pretrig, window in cases:
+        trig = reset1_armed(b, window, pretrig)
+        n = trig + window - 1
+        assert trig + lm.BUF_DEPTH - 1 - pretrig != n
+        reset1_held(b, n - 1, trig)
+        print(f"  hard reset edge at sample {n} phase {reset_edge}, PRETRIG {pretrig}")
+        reset1_hard(b, n, reset_edge - 1, past_period=True)
+        reset1_measurement(b)
+
+
+def top_reset1_publish():
+    """One-clock hard resets on the clocks of a window's end, the record still running: the
+    reset edge on the clock that raises win_done, the win_done clock, the clock between and
+    the publish clock; each followed by the reset values and a measurement."""
+    b = Builder("top_reset1_publish", 1102)
+    reset1_window_end(b, ((lm.WIN_DONE - 1, 0, 100), (lm.WIN_DONE, 0, 100),
+                          (lm.WIN_DONE + 1, 0, 100), (lm.PEAK_DONE, 0, 100)))
+    write_test(b)
+
+
+def top_reset1_end():
+    """One-clock hard resets just after a publish: on the clock after it, the record still
+    running (RESULT_VALID just set), and on the publish clock of a measurement whose record
+    is already complete, which ends on that clock; each followed by the reset values and a
+    measurement."""
+    b = Builder("top_reset1_end", 1105)
+    reset1_window_end(b, ((lm.PEAK_DONE + 1, 0, 100), (lm.PEAK_DONE, 1990, 60)))
+    write_test(b)
+
+
+def reset1_held_idle(b, accesses, seed_regions):
+    """After a measurement, with its result and record held: every configuration register
+    and both indexes written away from their reset values and read back, four readbacks, an
+    ADC error (sticky bit, IRQ_STATUS, irq high), the registers read; then a one-clock hard
+    reset with the given access on the bus (the bench's +reset_access<k>) and a
+    measurement."""
+    reg = lm.REG
+    for index, access in enumerate(accesses):
+        n = b.free_at
+        b.extend_to(n + 12)
+        b.op("at", n)
+        for name, value in (("THRESH", thresh(40, 10, 3)), ("HOLDOFF", 0x55),
+                            ("PRETRIG", 0x3A5), ("WINDOW", 0x155), ("IRQ_ENABLE", IRQ_ALL),
+                            ("CTRL", lm.CTRL_AUTO_REARM | 0x100), ("BUF_INDEX", 0x5A5),
+                            ("CORR_INDEX", 0xA7)):
+            b.op("apb", 1, hex(reg[name]), hex(value), hex(0xF))
+        for name in ("BUF_DATA", "BUF_DATA", "CORR_DATA", "CORR_DATA", "THRESH", "HOLDOFF",
+                     "PRETRIG", "WINDOW", "IRQ_ENABLE", "CTRL"):
+            b.op("apb", 0, hex(reg[name]), 0, 0)
+        b.op("badlead", index % 2, n + 2, hex(0x5))
+        reset1_held(b, n + 4, state=lm.STATE_IDLE)
+        model = b.run_model()
+        status = model.status()
+        assert status & lm.STATUS_RESULT_VALID and status & lm.STATUS_RECORD_READY, status
+        assert model.irq_status == lm.IRQ_ADC_ERR and model.sticky, model.irq_status
+        low, high = seed_regions[index % len(seed_regions)]
+        phase = int(b.rng.integers(low, high))
+        print(f"  hard reset after sample {n + 5} phase {phase}, {access} on the bus")
+        reset1_hard(b, n + 5, phase)
+        reset1_measurement(b)
+
+
+def top_reset1_regs():
+    """A one-clock hard reset with a result, a record, an interrupt and sticky errors held,
+    meeting a BUF_DATA readback on its first wait state, a CORR_DATA readback on its second
+    access edge and an ARM write on its completing edge (test.mk's +reset_access<k>)."""
+    b = Builder("top_reset1_regs", 1103)
+    reset1_measurement(b)
+    reset1_held_idle(b, ("BUF_DATA", "CORR_DATA", "CTRL"), RESET1_IDLE_REGIONS)
+    write_test(b)
+
+
+def top_reset1_writes():
+    """The same held state, the reset edge meeting a BUF_INDEX write on its completing edge,
+    following an IRQ_ENABLE write by one clock, and with the bus idle (test.mk's
+    +reset_access<k>)."""
+    b = Builder("top_reset1_writes", 1106)
+    reset1_measurement(b)
+    reset1_held_idle(b, ("BUF_INDEX", "IRQ_ENABLE", "nothing"), RESET1_IDLE_REGIONS[::-1])
+    write_test(b)
+
+
+def top_reset1_first():
+    """The first reset out of the random initial state lasts one clock (the bench's
+    +first_reset_clocks=1): the reset values, then a measurement."""
+    b = Builder("top_reset1_first", 1104)
+    reset1_measurement(b)
+    write_test(b)
+
+
 GENERATORS = (top_impulse, top_corners, top_stats, top_resets, top_regs, top_aborts,
               top_softreset_b2b, top_result_publish, top_end_publish, top_end_rearm,
-              top_publish_met, top_random_s1, top_random_s2, top_random_long)
+              top_publish_met, top_random_s1, top_random_s2, top_random_long,
+              top_reset1_acquire, top_reset1_publish, top_reset1_end, top_reset1_regs,
+              top_reset1_writes, top_reset1_first)
 
 
 def main():

@@ -133,6 +133,19 @@ module tb_loran_delay #(
     end
   end
 
+  // Length of each reset as the block saw it: edges at which rst_n was sampled low in a row.
+  int reset_low_run = 0;
+  int reset_low_last = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_low_run <= reset_low_run + 1;
+    end else if (reset_low_run != 0) begin
+      reset_low_last <= reset_low_run;
+      reset_low_run  <= 0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pin_stuck <= 2'b00;
@@ -301,6 +314,8 @@ module tb_loran_delay #(
   int apb_waits = 0;
 
   always @(posedge clk) begin
+    // A reset that meets a readback ends its wait states with the transfer.
+    if (!rst_n) apb_waits <= 0;
     if (reset_seen && prev_rst_n && rst_n) begin
       if (s_apb_psel && s_apb_penable) begin
         bit readback;
@@ -481,11 +496,28 @@ module tb_loran_delay #(
 
   int hard_resets = 0;
   bit tally_checked = 1'b0;
+  int first_reset_clocks = 0;  // 0: the first reset lasts reset_pre_edges + 20 edges
+  int reset_pre_edges = 3;  // edges of the first reset before the plan starts
+  bit reset_check = 1'b0;  // pins and registers checked against their reset values
+  int reset_checks = 0;
+  int reset_low_asked = 0;  // edges of rst_n low that the plan asked for
+  bit reset_in_access = 1'b0;  // an APB transfer is on the bus at the first reset edge
 
   task automatic hard_reset(input int low_clocks, input int offset, input int length);
     hard_resets++;
+    reset_low_asked = low_clocks + (hard_resets == 1 ? reset_pre_edges : 0);
     rst_n = 1'b0;
-    wait_clocks(low_clocks);
+    if (reset_in_access && low_clocks > 0) begin
+      // PRESETn resets the master too: the transfer ends at the first reset edge.
+      wait_clocks(1);
+      s_apb_psel = 1'b0;
+      s_apb_penable = 1'b0;
+      s_apb_pwrite = 1'b0;
+      reset_in_access = 1'b0;
+      wait_clocks(low_clocks - 1);
+    end else begin
+      wait_clocks(low_clocks);
+    end
     // The next edge is edge 0: the converters' frame count starts with its start pulse.
     rst_n = 1'b1;
     load_segment(offset, length);
@@ -493,6 +525,127 @@ module tb_loran_delay #(
       stuck_frames[channel].delete();
       late_frames[channel].delete();
     end
+    if (reset_check) check_reset_values();
+  endtask
+
+  // An APB transfer on the bus at a hard reset: the reset's first edge, the one after the edge
+  // of phase `phase` in period n, comes `clocks` edges after the setup phase, so it meets the
+  // first access-phase edge (clocks 1) or a later one: a readback's wait state, or the clock
+  // after a transfer that completed.
+  task automatic start_access_before_reset(input int n, input int phase, input string spec);
+    logic [31:0] write, addr, wdata, clocks;
+    bit completed;
+    string kind, note;
+    if ($sscanf(
+            spec, "%h:%h:%h:%h", write, addr, wdata, clocks
+        ) != 4 || clocks < 1 || clocks > 1 + `LD_READ_WAIT_MAX) begin
+      fail($sformatf("reset access '%s': expected write:address:data:clocks", spec));
+      wait_edge(n, phase);
+      return;
+    end
+    wait_edge(n, phase - int'(clocks));
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write[0];
+    s_apb_paddr = addr[11:0];
+    s_apb_pwdata = wdata;
+    s_apb_pstrb = write[0] ? 4'hF : 4'h0;
+    tick();
+    s_apb_penable = 1'b1;
+    completed = 1'b0;
+    for (int edge_index = 1; edge_index < int'(clocks); edge_index++) begin
+      @(negedge clk);
+      if (s_apb_pready === 1'b1) completed = 1'b1;
+      tick();
+      if (completed) begin
+        s_apb_psel = 1'b0;
+        s_apb_penable = 1'b0;
+      end
+    end
+    reset_in_access = !completed;
+    if (seg_edges - 1 != n * SAMPLE_DIV + phase)
+      fail($sformatf("reset access: edge %0d, not sample %0d phase %0d", seg_edges - 1, n, phase));
+    kind = "read";
+    if (write[0]) kind = "write";
+    note = "";
+    if (completed) note = ", completed on an earlier edge";
+    $display("hard reset %0d (reset_access%0d): on access phase edge %0d of a %s of %03h%s",
+             hard_resets + 1, hard_resets, clocks, kind, addr[11:0], note);
+  endtask
+
+  // ---- reset values: the register map's reset column, the pins in reset ----------------------
+  // Every mapped offset is read in period 0 of the new timebase, before sample 0 is tagged
+  // (phase 72), so that each register still holds what the reset left, SAMPLE_COUNT and LIVE
+  // included; BUF_DATA and CORR_DATA are refused, with no complete record and no valid result.
+  localparam int RESET_READS = `LD_REG_CORR_DATA / 4 + 1;
+  localparam int RESET_READ_LAST_EDGE = 60;
+
+  function automatic logic [31:0] reset_value(input logic [11:0] addr);
+    case (addr)
+      `LD_REG_ID: return 32'h4C44_0100;
+      `LD_REG_CTRL: return 32'h0000_0300;
+      `LD_REG_THRESH: return 32'h0004_0820;
+      `LD_REG_PRETRIG: return 32'h0000_0100;
+      `LD_REG_WINDOW: return 32'h0000_0400;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  task automatic check_reset_values();
+    logic [31:0] rdata;
+    bit err;
+    int bad;
+    string verdict;
+    bad = fail_count;
+    // The outputs in the cycle after the last reset edge.
+    if (s_apb_pready !== 1'b1 || s_apb_pslverr !== 1'b0)
+      fail($sformatf("after reset: PREADY %b PSLVERR %b", s_apb_pready, s_apb_pslverr));
+    if (irq !== 1'b0 || trig_out !== 1'b0 || m_adc_sclk !== 1'b0 || m_adc0_start !== 1'b0 ||
+        m_adc1_start !== 1'b0)
+      fail($sformatf(
+           "after reset: irq %b trig_out %b sclk %b start %b%b",
+           irq,
+           trig_out,
+           m_adc_sclk,
+           m_adc1_start,
+           m_adc0_start
+           ));
+    for (int i = 0; i < RESET_READS; i++) begin
+      logic [11:0] addr;
+      bit refused;
+      addr = 12'(4 * i);
+      refused = addr == `LD_REG_BUF_DATA || addr == `LD_REG_CORR_DATA;
+      apb_transfer(1'b0, addr, 32'd0, 4'h0, rdata, err);
+      if (err !== refused || rdata !== reset_value(addr))
+        fail($sformatf(
+             "after reset: read %03h gives %08h PSLVERR %b, reset value %08h PSLVERR %b",
+             addr,
+             rdata,
+             err,
+             reset_value(
+                 addr
+             ),
+             refused
+             ));
+      if (irq !== 1'b0 || trig_out !== 1'b0)
+        fail($sformatf("after reset: irq %b trig_out %b", irq, trig_out));
+    end
+    if (seg_edges - 1 > RESET_READ_LAST_EDGE)
+      fail($sformatf(
+           "reset values read up to edge %0d, after edge %0d", seg_edges - 1, RESET_READ_LAST_EDGE
+           ));
+    if (reset_low_last != reset_low_asked)
+      fail($sformatf(
+           "reset %0d: rst_n low at %0d edges, the plan asked for %0d",
+           hard_resets,
+           reset_low_last,
+           reset_low_asked
+           ));
+    reset_checks++;
+    verdict = "at their reset values";
+    if (fail_count != bad) verdict = "NOT at their reset values";
+    $display("hard reset %0d: rst_n low at %0d edges; pins and %0d registers after it %s",
+             hard_resets, reset_low_last, RESET_READS, verdict);
   endtask
 
   // The converters' access times as delivered: the largest, and the frames later than one sclk
@@ -775,7 +928,7 @@ module tb_loran_delay #(
 
   // ---- the plan ------------------------------------------------------------------------------------
   initial begin
-    string plan_file, wave_file;
+    string plan_file, wave_file, access_spec;
     logic [8*12-1:0] op;
     int n, phase, low, offset, length, channel;
     logic [31:0] a, b, c, d, e, f, g, rdata;
@@ -783,6 +936,10 @@ module tb_loran_delay #(
     if (!$value$plusargs("plan=%s", plan_file)) plan_file = "expected.txt";
     if (!$value$plusargs("wave=%s", wave_file)) wave_file = "wave.hex";
     void'($value$plusargs("test=%s", test_name));
+    // The first reset out of the random initial state: rst_n low at this many edges.
+    if ($value$plusargs("first_reset_clocks=%d", first_reset_clocks) && first_reset_clocks > 0)
+      reset_pre_edges = 1;
+    reset_check = $test$plusargs("reset_check");
     u_adc0.sclk_period_ns = SCLK_NS;
     u_adc1.sclk_period_ns = SCLK_NS;
     $readmemh(wave_file, wave_mem);
@@ -792,7 +949,7 @@ module tb_loran_delay #(
       $finish;
     end
     finished = 1'b0;
-    repeat (3) tick();
+    repeat (reset_pre_edges) tick();
     while (!finished && $fscanf(
         fd, "%s", op
     ) == 1) begin
@@ -802,7 +959,8 @@ module tb_loran_delay #(
         "segment": begin
           offset = next_hex();
           length = next_hex();
-          hard_reset(20, offset, length);
+          hard_reset(hard_resets == 0 && first_reset_clocks > 0 ? first_reset_clocks - 1 : 20,
+                     offset, length);
         end
         "hardreset": begin
           n = next_hex();
@@ -810,7 +968,9 @@ module tb_loran_delay #(
           low = next_hex();
           offset = next_hex();
           length = next_hex();
-          wait_edge(n, phase);
+          if ($value$plusargs($sformatf("reset_access%0d=%%s", hard_resets), access_spec))
+            start_access_before_reset(n, phase, access_spec);
+          else wait_edge(n, phase);
           hard_reset(low, offset, length);
         end
         "badlead": begin
@@ -1084,6 +1244,12 @@ module tb_loran_delay #(
       if (period_count == 0) fail("no start period measured");
     end
     if (starts_after_reset != hard_resets) fail("a hard reset release without its first start");
+    if (reset_check && reset_checks != hard_resets)
+      fail($sformatf("reset values checked after %0d of %0d resets", reset_checks, hard_resets));
+    for (int k = hard_resets; k < hard_resets + 16; k++) begin
+      if ($value$plusargs($sformatf("reset_access%0d=%%s", k), access_spec))
+        fail($sformatf("reset_access%0d names a hard reset the plan does not have", k));
+    end
     if (test_name.substr(0, 9) == "top_random") begin
       $display(
           "MEASURE %s %0d triggers, %0d measurements ended, %0d results, %0d aborts, %0d soft resets, %0d hard resets",

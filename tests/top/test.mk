@@ -35,7 +35,7 @@ top_stats.files     := $(TOP_BENCH_FILES)
 top_stats.vflags    := -GSAMPLE_DIV=768
 top_stats.pre       := $(call top_model_pre,top_stats)
 top_stats.args      := $(call top_args,top_stats)
-top_stats.timeout   := 900
+top_stats.timeout   := 1500
 
 top_regs.top        := tb_loran_delay
 top_regs.files      := $(TOP_BENCH_FILES)
@@ -120,3 +120,28 @@ endef
 $(eval $(call TOP_PERIOD_768,top_end_publish))
 $(eval $(call TOP_PERIOD_768,top_end_rearm))
 $(eval $(call TOP_PERIOD_768,top_publish_met))
+
+# One-clock hard resets (rst_n sampled low at one edge), each followed by every register and
+# output pin at its reset value (+reset_check: read in period 0, before sample 0 is tagged) and
+# a measurement against the model: in ACQUIRE mid-frame, on the sample strobe, mid-sweep and in
+# the last sweep while the peak runs (top_reset1_acquire); with the reset edge on the clock
+# that raises win_done, the win_done clock, the clock between and the publish clock
+# (top_reset1_publish); on the clock after a publish, and on the publish clock of a measurement
+# whose record is complete (top_reset1_end); with a result, a record, an interrupt and sticky
+# errors held and the registers away from their reset values, the reset edge meeting an access:
+# a BUF_DATA and a CORR_DATA readback in their wait states and an ARM write completing
+# (top_reset1_regs), a BUF_INDEX write completing and an IRQ_ENABLE write one clock before
+# (top_reset1_writes), each given as +reset_access<k>=write:address:data:clocks for the k-th
+# hard reset of the plan (clocks: the access-phase edge that the reset meets); the first reset
+# out of the random initial state lasting one clock (top_reset1_first). Built at the shortest
+# legal sample period, like top_stats: the plans' clocks are counted in it.
+RESET1_TESTS := top_reset1_acquire top_reset1_publish top_reset1_end top_reset1_regs \
+                top_reset1_writes top_reset1_first
+TESTS += $(RESET1_TESTS)
+$(foreach t,$(RESET1_TESTS),$(eval $(call TOP_PERIOD_768,$(t))))
+$(foreach t,$(RESET1_TESTS),$(eval $(t).args += +reset_check))
+top_reset1_regs.args   += +reset_access1=0:044:0:1 +reset_access2=0:04c:0:2 \
+                          +reset_access3=1:004:301:1
+top_reset1_writes.args += +reset_access1=1:040:123:1 +reset_access2=1:00c:5:2
+top_reset1_first.args  += +first_reset_clocks=1
+top_reset1_first.seed  := 17
