@@ -219,6 +219,15 @@ module adc_if_chk #(
   assert property (p_samples_hold)
   else $error("adc_if: sample outputs changed without a strobe");
 
+  // The clock after a hard reset edge, which p_samples_hold leaves out: the samples show the
+  // repeat value 0 that a bad first frame must give.
+  property p_hard_reset_samples;
+    @(posedge clk) disable iff (!rst_n) !rst_n_prev |-> (sample_x0 == '0 && sample_x1 == '0);
+  endproperty
+  a_hard_reset_samples :
+  assert property (p_hard_reset_samples)
+  else $error("adc_if: samples %0d, %0d not 0 after a hard reset", sample_x0, sample_x1);
+
   // Every channel's sample, lane c for channel c.
   wire [8*NUM_CHANNELS-1:0] samples = {sample_x1, sample_x0};
 

@@ -43,6 +43,12 @@ module apb_regs_rules_chk (
 );
 
   localparam logic [11:0] LAST_OFFSET = `LD_REG_CORR_DATA;
+  // Reset values of the register map: CTRL.CH_EN 11, THRESH LEVEL 32, HYST 8, SHIFT 4,
+  // PRETRIG 256, WINDOW 1024; HOLDOFF, IRQ_ENABLE and the readback indices 0.
+  localparam logic [1:0] CH_EN_RESET = 2'b11;
+  localparam logic [19:0] THRESH_RESET = {4'd4, 8'd8, 8'd32};
+  localparam logic [10:0] PRETRIG_RESET = 11'd256;
+  localparam logic [10:0] WINDOW_RESET = 11'd1024;
 
   wire setup_phase = psel && !penable;
   wire complete = psel && penable && pready;
@@ -89,7 +95,9 @@ module apb_regs_rules_chk (
   // Observers. "Armed" for the register rules is STATUS.ARMED: it starts on the clock after
   // an ARM write completes and ends on the clock after an ABORT write that meets a running
   // measurement, or a SOFT_RESET write, completes; readback is refused from then on too.
-  logic run_prev_reg;
+  // rst_n_prev is rst_n of the previous edge: a compare with the previous clock's value is in
+  // operation only when it is high (a hard reset may be one clock long).
+  logic rst_n_prev;
   logic write_ok_reg;
   logic read_ok_reg;
   logic [11:0] done_addr_reg;
@@ -106,8 +114,9 @@ module apb_regs_rules_chk (
   // STATUS.ARMED as the setup phase of an access sees it.
   wire armed_shown = ((armed && !abort_written_reg) || arm_written_reg) && !soft_reset_written_reg;
 
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
   always_ff @(posedge clk) begin
-    run_prev_reg <= rst_n;
     if (!rst_n) begin
       write_ok_reg           <= 1'b0;
       read_ok_reg            <= 1'b0;
@@ -262,9 +271,21 @@ module apb_regs_rules_chk (
   else $error("apb_regs: THRESH, HOLDOFF, PRETRIG or WINDOW changed while armed");
 
   // A register changes only on the clock after an accepted write to it (the readback
-  // indices also after an accepted read of their data), and takes the merged value.
+  // indices also after an accepted read of their data), and takes the merged value. On the
+  // first clock after a hard reset it holds its reset value instead.
+  property p_reset_values;
+    @(posedge clk) disable iff (!rst_n) !rst_n_prev |->
+      {cfg_ch_en, cfg_auto_rearm} == {CH_EN_RESET, 1'b0} &&
+      {cfg_shift, cfg_hyst, cfg_level} == THRESH_RESET && cfg_holdoff == 16'd0 &&
+      cfg_pretrig == PRETRIG_RESET && cfg_window == WINDOW_RESET && irq_enable == 4'd0 &&
+      buf_index == 11'd0 && corr_index == 9'd0;
+  endproperty
+  a_reset_values :
+  assert property (p_reset_values)
+  else $error("apb_regs: configuration registers not at their reset values after a hard reset");
+
   property p_changed_by_write(value, logic [11:0] offset);
-    @(posedge clk) disable iff (!rst_n) (run_prev_reg && $changed(
+    @(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
         value
     )) |-> wrote(
         offset
@@ -291,7 +312,7 @@ module apb_regs_rules_chk (
   else $error("apb_regs: IRQ_ENABLE changed without an accepted write");
 
   property p_index_changed(value, logic [11:0] index_offset, logic [11:0] data_offset);
-    @(posedge clk) disable iff (!rst_n) (run_prev_reg && $changed(
+    @(posedge clk) disable iff (!rst_n) (rst_n_prev && $changed(
         value
     )) |-> wrote(
         index_offset

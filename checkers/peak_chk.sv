@@ -190,6 +190,16 @@ module peak_chk #(
   assert property (p_soft_reset_clears)
   else $error("peak: soft reset did not clear the results");
 
+  // The clock after a hard reset edge, which p_results_hold leaves out, shows the cleared
+  // results.
+  property p_hard_reset_clears;
+    @(posedge clk) disable iff (!rst_n) !rst_n_prev |-> (!done && result_lag == '0 &&
+      result_value == '0 && result_prev == '0 && result_next == '0 && !result_oor);
+  endproperty
+  a_hard_reset_clears :
+  assert property (p_hard_reset_clears)
+  else $error("peak: hard reset did not clear the results");
+
   property p_lag_range;
     @(posedge clk) disable iff (!rst_n) ($signed(
         result_lag

@@ -153,7 +153,8 @@ top_random_s2       with the reference model run along them: legal and illegal w
 checker             properties
 ==================  ==========================================================================
 adc_if_chk          start period exactly SAMPLE_DIV, start high 4 clocks; sclk period 4; one
-                    strobe per period at SAMPLE_PHASE; frame length LEAD_BITS + 12 bits
+                    strobe per period at SAMPLE_PHASE; frame length LEAD_BITS + 12 bits;
+                    samples 0 in the clock after a hard reset edge
 trig_chk            at most one trigger per arm; trigger only when enabled; fixed latency
 capbuf_chk          no write at the record start once triggered (no pointer overrun); exactly
                     2048 - PRETRIG post-trigger writes; no read while capturing
@@ -162,20 +163,27 @@ corr_chk            each lag written exactly once per sample in a window, in ord
                     never a read and a write to the same bank on one clock; no accumulator
                     overflow
 peak_chk            results stable except on ``done``; lag within -146..+146; OOR iff lag is
-                    at an end
+                    at an end; results 0 and no ``done`` in the clock after a hard reset edge
 meas_ctrl_chk       legal states and transitions only; trigger enable only in WAIT_TRIG;
                     samples-since-ARM count saturating at 65535; ``result_valid`` rises
                     exactly 2 clocks after a ``win_done`` in ACQUIRE not met by a command;
                     ACQUIRE ends, with ``meas_done``, on the clock after window (from the
                     clock after ``win_done``) and record are both done
 apb_regs_rules_chk  every refusal rule, "armed" as STATUS.ARMED; IRQ_STATUS.RESULT, the
-                    unread state and RESULT_OVERRUN against a model of the register map
+                    unread state and RESULT_OVERRUN against a model of the register map;
+                    a register changes only after a write to it, and holds its reset value
+                    in the clock after a hard reset edge
 loran_delay_chk     (cross-unit) RESULT_VALID rises on ``pk_done``; a measurement ended by
                     its window ends no earlier than ``pk_done``, with RESULT_VALID
 apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the access phase,
                     address and controls stable while waiting, bounded wait states, PSLVERR
                     only with PREADY
 ==================  ==========================================================================
+
+A comparison with an earlier clock (``$stable``, ``$past``, ``$changed``, ``$rose``,
+``$fell``) counts only when ``rst_n`` was high at that clock, or cannot reach before a reset
+edge because its antecedent is a signal the reset clears; a reset of one clock is therefore
+not taken for a change.
 
 4. Formal proofs
 ================
