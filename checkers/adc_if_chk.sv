@@ -142,10 +142,12 @@ module adc_if_chk #(
   else $error("adc_if: start not high exactly %0d clocks", START_CLOCKS);
 
   // sclk: divide-by-4 with 2 clocks high and 2 low, rising in the middle of the start pulse.
+  // $rose on the clock after a reset edge compares with the clock before that edge: a rise
+  // there fails, as the reset edge leaves sclk low.
   property p_sclk_wave;
     @(posedge clk) disable iff (!rst_n) $rose(
         sclk
-    ) |=> sclk ##1 !sclk ##1 !sclk ##1 sclk;
+    ) |-> rst_n_prev ##1 sclk ##1 !sclk ##1 !sclk ##1 sclk;
   endproperty
   a_sclk_wave :
   assert property (p_sclk_wave)
@@ -235,7 +237,7 @@ module adc_if_chk #(
     property p_repeat;
       @(posedge clk) disable iff (!rst_n) (sample_valid && sample_err[ch]) |-> $stable(
           samples[8*ch+:8]
-      );
+      ) && rst_n_prev;
     endproperty
     a_repeat :
     assert property (p_repeat)

@@ -391,12 +391,12 @@ module apb_regs_rules_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && !pslverr && !locked_setup_reg && $past(
       armed, 1
-  ));
+  ) && rst_n_prev);
   c_locked_after_soft_reset :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && locked && !pslverr && soft_reset_setup_reg && $past(
       armed, 1
-  ));
+  ) && rst_n_prev);
   c_value_refused :
   cover property (@(posedge clk) disable iff (!rst_n) complete && pwrite && value_bad);
   c_unmapped :

@@ -68,6 +68,18 @@ module capbuf_chk (
     end
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = READ_LATENCY;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   // Writes: exactly the tagged samples of an open record, each at the next pointer, none at
   // the record start once the trigger sample is in, and the record closes on the last one.
   property p_write_when_open;
@@ -108,7 +120,7 @@ module capbuf_chk (
   property p_done_only_after_last;
     @(posedge clk) disable iff (!rst_n) rec_done |-> $past(
         last_write
-    );
+    ) && clocks_since_reset_reg >= 1;
   endproperty
   a_done_only_after_last :
   assert property (p_done_only_after_last)
@@ -136,7 +148,7 @@ module capbuf_chk (
   property p_read_has_access;
     @(posedge clk) disable iff (!rst_n) rd_valid |-> $past(
         rd_access
-    );
+    ) && clocks_since_reset_reg >= 1;
   endproperty
   a_read_has_access :
   assert property (p_read_has_access)
@@ -152,7 +164,7 @@ module capbuf_chk (
   property p_no_extra_read;
     @(posedge clk) disable iff (!rst_n) rd_valid |-> $past(
         rd_req, READ_LATENCY
-    );
+    ) && clocks_since_reset_reg >= READ_LATENCY;
   endproperty
   a_no_extra_read :
   assert property (p_no_extra_read)

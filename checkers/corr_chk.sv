@@ -105,6 +105,18 @@ module corr_chk #(
     end
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = READ_LATENCY;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   // Environment: the specified strobe spacing and window sizes.
   property p_strobe_spacing;
     @(posedge clk) disable iff (!rst_n)
@@ -151,7 +163,7 @@ module corr_chk #(
         busy
     ) |-> $past(
         win_start
-    );
+    ) && clocks_since_reset_reg >= 1;
   endproperty
   a_busy_rise :
   assert property (p_busy_rise)
@@ -264,7 +276,7 @@ module corr_chk #(
   property p_done_only_after_last;
     @(posedge clk) disable iff (!rst_n) win_done |-> $past(
         acc_wr_valid && (acc_wr_index == 9'(LAST_LAG)) && last_sweep
-    );
+    ) && clocks_since_reset_reg >= 1;
   endproperty
   a_done_only_after_last :
   assert property (p_done_only_after_last)
@@ -306,12 +318,14 @@ module corr_chk #(
       );
 
     // Write-back: the lane's own sum of the clock before, never another lane's. The sum is
-    // kept in a register here rather than taken with $past of a net of the bound unit.
+    // kept in a register here rather than taken with $past of a net of the bound unit; like
+    // a $past, it holds a sum of this run only from the second edge after a reset edge.
     logic [ACC_WIDTH-1:0] sum_expect;
     always_ff @(posedge clk) sum_expect <= add_full[ACC_WIDTH-1:0];
 
     property p_writeback_is_sum;
-      @(posedge clk) disable iff (!rst_n) acc_wr_valid |-> wb == sum_expect;
+      @(posedge clk) disable iff (!rst_n) acc_wr_valid |-> wb == sum_expect &&
+        clocks_since_reset_reg >= 1;
     endproperty
     a_writeback_is_sum :
     assert property (p_writeback_is_sum)
@@ -336,7 +350,7 @@ module corr_chk #(
   property p_read_answers_request;
     @(posedge clk) disable iff (!rst_n) rd_valid |-> $past(
         rd_req, READ_LATENCY
-    );
+    ) && clocks_since_reset_reg >= READ_LATENCY;
   endproperty
   a_read_answers_request :
   assert property (p_read_answers_request)

@@ -95,6 +95,19 @@ module loran_delay_chk #(
     end
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH =
+      (TRIG_LATENCY > RESULT_MAX_LATENCY) ? TRIG_LATENCY : RESULT_MAX_LATENCY;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   // Sample stream: every strobe of adc_if comes out of trig TRIG_LATENCY clocks later with
   // the same sample, nothing else does, and the tagged stream keeps the sample period.
   property p_tag_after_strobe;
@@ -114,7 +127,7 @@ module loran_delay_chk #(
   property p_tag_has_strobe;
     @(posedge clk) disable iff (!rst_n) tag_valid |-> $past(
         sample_valid, TRIG_LATENCY
-    );
+    ) && clocks_since_reset_reg >= TRIG_LATENCY;
   endproperty
   a_tag_has_strobe :
   assert property (p_tag_has_strobe)
@@ -133,7 +146,7 @@ module loran_delay_chk #(
   property p_trig_in_wait_trig;
     @(posedge clk) disable iff (!rst_n) tagged_trigger |-> (meas_state == WAIT_TRIG) || ($past(
         meas_state
-    ) == WAIT_TRIG && stop);
+    ) == WAIT_TRIG && stop && clocks_since_reset_reg >= 1);
   endproperty
   a_trig_in_wait_trig :
   assert property (p_trig_in_wait_trig)
@@ -166,13 +179,13 @@ module loran_delay_chk #(
   // Peak: a result only for a window that completed in ACQUIRE, and one for every such
   // window unless an abort or soft reset drops it in the pipeline.
   property p_result_after_window;
-    @(posedge clk) disable iff (!rst_n) pk_done |-> $past(
+    @(posedge clk) disable iff (!rst_n) pk_done |-> ($past(
         win_done, 1
-    ) || $past(
+    ) && clocks_since_reset_reg >= 1) || ($past(
         win_done, 2
-    ) || $past(
+    ) && clocks_since_reset_reg >= 2) || ($past(
         win_done, 3
-    );
+    ) && clocks_since_reset_reg >= 3);
   endproperty
   a_result_after_window :
   assert property (p_result_after_window)

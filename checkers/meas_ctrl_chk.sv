@@ -47,6 +47,18 @@ module meas_ctrl_chk (
     else if (s_valid && since_arm_reg != COUNT_MAX) since_arm_reg <= since_arm_reg + 16'd1;
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = 2;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   property p_state_known;
     @(posedge clk) disable iff (!rst_n) !$isunknown(
         state
@@ -226,7 +238,7 @@ module meas_ctrl_chk (
   property p_abort_pulse;
     @(posedge clk) disable iff (!rst_n) abort |-> state == IDLE && $past(
         state != IDLE
-    ) ##1 !abort;
+    ) && clocks_since_reset_reg >= 1 ##1 !abort;
   endproperty
   a_abort_pulse :
   assert property (p_abort_pulse)
@@ -244,7 +256,7 @@ module meas_ctrl_chk (
   property p_soft_reset_registered;
     @(posedge clk) disable iff (!rst_n) soft_reset |-> $past(
         cmd_soft_reset
-    ) ##1 !soft_reset;
+    ) && clocks_since_reset_reg >= 1 ##1 !soft_reset;
   endproperty
   a_soft_reset_registered :
   assert property (p_soft_reset_registered)
@@ -253,7 +265,7 @@ module meas_ctrl_chk (
   property p_meas_done_pulse;
     @(posedge clk) disable iff (!rst_n) meas_done |-> $past(
         state == ACQUIRE
-    ) ##1 !meas_done;
+    ) && clocks_since_reset_reg >= 1 ##1 !meas_done;
   endproperty
   a_meas_done_pulse :
   assert property (p_meas_done_pulse)
@@ -320,7 +332,7 @@ module meas_ctrl_chk (
   property p_meas_done_cause;
     @(posedge clk) disable iff (!rst_n) meas_done |-> $past(
         finish_due
-    );
+    ) && clocks_since_reset_reg >= 1;
   endproperty
   a_meas_done_cause :
   assert property (p_meas_done_cause)
@@ -339,7 +351,7 @@ module meas_ctrl_chk (
         window_result, 2
     ) && $past(
         !result_cleared, 1
-    );
+    ) && clocks_since_reset_reg >= 2;
   endproperty
   a_result_set_cause :
   assert property (p_result_set_cause)

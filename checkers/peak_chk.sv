@@ -72,6 +72,18 @@ module peak_chk #(
     end
   end
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = DONE_MAX_LATENCY;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   always_comb begin
     winner_index = int'($signed(result_lag)) + MAX_LAG;
     winner_value = '0;
@@ -130,7 +142,7 @@ module peak_chk #(
   end
 
   // Incoming stream: indices 0..2*MAX_LAG in order on consecutive clocks, first with 0 and
-  // last with 2*MAX_LAG. A sweep may be cut short, never resumed after a gap.
+  // last with 2*MAX_LAG. A sweep may be cut short, never resumed after a gap or a reset edge.
   property p_index_range;
     @(posedge clk) disable iff (!rst_n) s_pk_valid |-> (s_pk_index <= LAST_INDEX);
   endproperty
@@ -157,7 +169,7 @@ module peak_chk #(
         s_pk_valid
     ) && s_pk_index == $past(
         s_pk_index
-    ) + 9'd1);
+    ) + 9'd1 && clocks_since_reset_reg >= 1);
   endproperty
   a_consecutive :
   assert property (p_consecutive)
@@ -228,15 +240,15 @@ module peak_chk #(
   else $error("peak: done longer than one clock");
 
   property p_done_after_last;
-    @(posedge clk) disable iff (!rst_n) done |-> ($past(
+    @(posedge clk) disable iff (!rst_n) done |-> (($past(
         s_pk_last, 1
-    ) || $past(
+    ) && clocks_since_reset_reg >= 1) || ($past(
         s_pk_last, 2
-    ) || $past(
+    ) && clocks_since_reset_reg >= 2) || ($past(
         s_pk_last, 3
-    ) || $past(
+    ) && clocks_since_reset_reg >= 3) || ($past(
         s_pk_last, 4
-    ));
+    ) && clocks_since_reset_reg >= 4));
   endproperty
   a_done_after_last :
   assert property (p_done_after_last)

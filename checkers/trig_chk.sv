@@ -40,6 +40,18 @@ module trig_chk #(
   logic clear_d2_reg;
   logic trig_since_arm_reg;
 
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = 2;
+  int clocks_since_reset_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_d1_reg       <= 1'b0;
@@ -63,7 +75,7 @@ module trig_chk #(
   property p_no_extra_valid;
     @(posedge clk) disable iff (!rst_n) m_valid |-> $past(
         s_valid, 2
-    );
+    ) && clocks_since_reset_reg >= 2;
   endproperty
   a_no_extra_valid :
   assert property (p_no_extra_valid)
@@ -76,7 +88,7 @@ module trig_chk #(
         s_x1, 2
     ) && m_err == $past(
         s_err, 2
-    ));
+    ) && clocks_since_reset_reg >= 2);
   endproperty
   a_data_forwarded :
   assert property (p_data_forwarded)
@@ -103,7 +115,7 @@ module trig_chk #(
         soft_reset, 1
     ) && !$past(
         soft_reset, 2
-    );
+    ) && clocks_since_reset_reg >= 2;
   endproperty
   a_trig_only_enabled :
   assert property (p_trig_only_enabled)
@@ -119,16 +131,16 @@ module trig_chk #(
   property p_first_enabled;
     @(posedge clk) disable iff (!rst_n) tagged_trigger |-> (m_first & ~$past(
         cfg_ch_en, 2
-    )) == '0;
+    )) == '0 && clocks_since_reset_reg >= 2;
   endproperty
   a_first_enabled :
   assert property (p_first_enabled)
   else $error("trig: first-channel mask names a disabled channel");
 
   property p_trig_has_cause;
-    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> m_first != '0 || $past(
+    @(posedge clk) disable iff (!rst_n) tagged_trigger |-> m_first != '0 || ($past(
         sw_trig_req, 2
-    );
+    ) && clocks_since_reset_reg >= 2);
   endproperty
   a_trig_has_cause :
   assert property (p_trig_has_cause)
@@ -140,7 +152,7 @@ module trig_chk #(
     @(posedge clk) disable iff (!rst_n) tagged_trigger |-> ((m_first & ~active) == '0) &&
       ((m_first & $past(
         active
-    )) == '0);
+    )) == '0) && clocks_since_reset_reg >= 1;
   endproperty
   a_first_is_rise :
   assert property (p_first_is_rise)
@@ -185,6 +197,6 @@ module trig_chk #(
       trig_enable, 2
   ) && (active & ~$past(
       active, 1
-  )) != '0);
+  )) != '0 && clocks_since_reset_reg >= 2);
 
 endmodule

@@ -99,11 +99,12 @@ module ld4_interp_chk #(
     end
   end
 
-  // A hard reset cancels the divide in progress: no load before its edge counts.
+  // A hard reset cancels the divide in progress and the run: no load or finish before its edge
+  // counts.
   always_ff @(posedge clk) begin
     if (!rst_n) div_load_history <= '0;
     else div_load_history <= {div_load_history[DIV_CLOCKS-2:0], div_load && !kill};
-    if (load) begin
+    if (!rst_n || load) begin
       div_loads <= 2'd0;
       div_dones <= 2'd0;
     end else begin

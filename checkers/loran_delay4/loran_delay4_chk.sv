@@ -60,12 +60,16 @@ module loran_delay4_chk #(
     end
   end
 
-  // Edges with rst_n high since the last reset edge, saturating at 2: $past(x, N) reads a
-  // clock after that reset edge only while this is at least N.
-  logic [1:0] out_of_reset_reg;
+  // Edges with rst_n high since the last reset edge, saturating at RESET_REACH: $past(x, N)
+  // reads a clock after that reset edge only while this is at least N. A property that looks
+  // back past its own first clock requires it in its consequent, so that an event the reset
+  // should have cleared fails instead of matching a sample from before the reset.
+  localparam int RESET_REACH = 2;
+  int clocks_since_reset_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n) out_of_reset_reg <= 2'd0;
-    else if (out_of_reset_reg != 2'd2) out_of_reset_reg <= out_of_reset_reg + 2'd1;
+    if (!rst_n) clocks_since_reset_reg <= 0;
+    else if (clocks_since_reset_reg < RESET_REACH)
+      clocks_since_reset_reg <= clocks_since_reset_reg + 1;
   end
 
   // A publish of the measurement in ACQUIRE, remembered until it leaves ACQUIRE.
@@ -135,7 +139,7 @@ module loran_delay4_chk #(
         result_valid
     ) |-> interp_done && $past(
         interp_ready, 2
-    ) && out_of_reset_reg == 2'd2;
+    ) && clocks_since_reset_reg >= 2;
   endproperty
   a_result_valid_on_publish :
   assert property (p_result_valid_on_publish)
@@ -148,7 +152,7 @@ module loran_delay4_chk #(
         interp_ready, 2
     ) && !$past(
         cmd_arm || cmd_abort || cmd_soft_reset
-    ) |-> result_valid;
+    ) |-> result_valid && clocks_since_reset_reg >= 2;
   endproperty
   a_publish_shows_result_valid :
   assert property (p_publish_shows_result_valid)
@@ -178,7 +182,7 @@ module loran_delay4_chk #(
   property p_record_ready_with_result;
     @(posedge clk) disable iff (!rst_n) $rose(
         status_record_ready
-    ) |-> status_result_valid;
+    ) |-> status_result_valid && clocks_since_reset_reg >= 1;
   endproperty
   a_record_ready_with_result :
   assert property (p_record_ready_with_result)
@@ -215,7 +219,9 @@ module loran_delay4_chk #(
   c_publish :
   cover property (@(posedge clk) disable iff (!rst_n) interp_done);
   c_result_valid_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(result_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      result_valid
+  ) && clocks_since_reset_reg >= 1);
   c_abort_after_window :
   cover property (@(posedge clk) disable iff (!rst_n) stop && since_wb_reg < SINCE_LIMIT &&
       !interp_done);

@@ -12,8 +12,15 @@ module us_rx_chk (
     input logic       rx_be
 );
 
+  // rst_n of the previous edge: $past(tick) on the clock after a reset edge reads the clock
+  // before it, so an entry there fails.
+  logic rst_n_prev;
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
   a_after_tick :
-  assert property (@(posedge clk) disable iff (!rst_n || restart) rx_valid |-> $past(tick))
+  assert property (@(posedge clk) disable iff (!rst_n || restart) rx_valid |-> $past(
+      tick
+  ) && rst_n_prev)
   else $error("RX: entry not on the clock after a tick");
 
   a_pulse :

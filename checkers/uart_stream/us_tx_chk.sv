@@ -27,10 +27,16 @@ module us_tx_chk (
   logic [11:0] frame_reg;
   logic        loopback_prev_reg;
 
+  // The reset and the clear leave the transmitter idle with the line high: the frame reads all
+  // ones until the next pop.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) loopback_prev_reg <= 1'b0;
-    else loopback_prev_reg <= cfg_loopback;
-    if (fifo_pop) frame_reg <= frame_new;
+    if (!rst_n || clear) begin
+      loopback_prev_reg <= 1'b0;
+      frame_reg         <= '1;
+    end else begin
+      loopback_prev_reg <= cfg_loopback;
+      if (fifo_pop) frame_reg <= frame_new;
+    end
   end
 
   // Ticks since the pop that started the current character.
