@@ -181,9 +181,12 @@ apb_slave_chk       APB4 handshake: PREADY and PSLVERR only meaningful in the ac
 ==================  ==========================================================================
 
 A comparison with an earlier clock (``$stable``, ``$past``, ``$changed``, ``$rose``,
-``$fell``) counts only when ``rst_n`` was high at that clock, or cannot reach before a reset
-edge because its antecedent is a signal the reset clears; a reset of one clock is therefore
-not taken for a change.
+``$fell``) never reads a clock before the last reset edge. A rule that holds a value between
+events counts only when ``rst_n`` was high at the earlier clock, so a reset of one clock is
+not taken for a change; the clock after the reset edge is checked against the reset values
+instead. A rule whose event must follow an earlier one N clocks back (a ``done`` after the
+last lag, a trigger after its sample) also requires N clocks since the reset edge, so an
+event that the reset should have cleared fails.
 
 4. Formal proofs
 ================

@@ -69,8 +69,9 @@ with NumPy, GNU make; for the flow and `make gls`, OpenROAD flow scripts, the IH
 and Icarus Verilog 13. `.ci/run` checks for the test command's tools and runs it; it fails
 when one is missing.
 
-On an 8-core machine with a layout and long runs beside it, `.ci/run` took 48 minutes (2875 s)
-for the whole test command; the long parts are the top-level tests' builds and runs.
+On an 8-core machine with nothing else running, `.ci/run` took 47 minutes (2824 s) for the
+whole test command, over the half hour aimed at; the long parts are the top-level tests'
+builds and runs of loran_delay and loran_delay4, in `make test` and again in `make coverage`.
 
 ## loran_delay release 1.1
 
@@ -109,12 +110,12 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | run on a clone of main in 2875 s with the layout and long runs beside it: lint of all six tops; 135 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants: m13 survived there and failed the run, and is now waived as equivalent in the table (the reason beside it); `make mutant-m13` rerun with the waiver passes (survived, waived); the whole mutants target was not rerun |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | PASS on a clone of main in 2824 s: lint of all six tops; 157 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants as below |
 | RTL line and branch coverage (goal 90 %) | 100 % of lines (103 / 103) and of branches (218 / 218) of loran_delay's RTL; every checker cover point hit (54 / 54) (`make coverage`) |
 | mutants | 28 of 30 killed, 2 waived as equivalent (m18 and m13, their reasons in the table), 0 errors (`make mutants`) |
 | formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
-| `make top-random-long` (outside `make test`) | PASS on the present RTL: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
+| `make top-random-long` (outside `make test`) | PASS on the present RTL, with the checkers as they were before their reset-edge guards (not rerun since): 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (release 1.1): started from X with a 20-clock reset, every output known from reset clock 1 of 20, then 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (T 292, lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
 | `make pnr` (outside `make test`) | met on the present RTL (release 1.1), with an earliest and a latest delay on every port: every net routed (10,826), no router DRC violation; slow corner setup +5.055 ns, hold +0.901 ns; fast corner setup +8.735 ns, hold +0.203 ns, at the 20 ns clock; at the fast corner the worst hold is +0.545 ns from an input, +0.203 ns to an output and +0.266 ns at a macro pin (`make pnr`, which ends with `make pnr-report`); 0.466 mm2 of cells and macros on a 1.2 mm square die. Hold is closed by the flow settings of `flow/config.mk` (a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause, the path breakdown and the port paths) |
 
@@ -122,7 +123,9 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 ## Companion blocks
 
 Each block is its own top with its own page, tests, checkers, proofs and flow settings; all
-join `make lint`, `make test`, `make elab` and `make formal`. Coverage, mutants and the layout
+join `make lint`, `make test`, `make elab` and `make formal`. The long runs named below
+(`make us-long`, `pdm-long`, `qe-long`, `dm-long`) passed with the checkers as they were
+before their reset-edge guards and have not been rerun since. Coverage, mutants and the layout
 run (`make pnr BLOCK=name`) come with each block's release and have not been run.
 
 | block | tests (`make test`) | proofs (`make formal`) | figures |
@@ -150,6 +153,8 @@ run (`make pnr BLOCK=name`) come with each block's release and have not been run
 | uart_stream: the source race is run for a host DUMP at DIV 256 (not PING or an unknown opcode, which fetch nothing) and for an event level only when taken after a soft-reset drop; a CTRL.DUMP or CTRL.RESULT request cannot meet it, so us_race_ctrl runs the nearest clocks | the page gives no clock for BUSY falling after a normal packet; a register request's own write holds the slave port on its take clock |
 | loran_delay and loran_delay4: the reference models take a hard reset only at a phase where no sample is in flight (loran_delay: not at phases 63..83 nor from phase 363 to 385 of a window's last sweep; loran_delay4: not at phases 62..455), so the one-clock-reset plans name such an edge from the neighbouring sample period (a phase past SAMPLE_DIV, or a negative one), and the models' time-order check of the plan does not cover those operations | a hard reset discards all state, so the expected values do not depend on it; the benches count the edges with `rst_n` low and check that each reset is the one the plan asked for |
 | one-clock resets that meet an APB transfer are run for loran_delay (readback wait states, an ARM and a BUF_INDEX write on their completing edges) and loran_delay4 (readback wait states) only; the pages do not state the outcome of a transfer that a reset cuts | APB resets master and slave together (PRESETn), as the benches do; the other benches reset between transfers |
+| loran_delay and loran_delay4: of six reset faults planted by hand in copies of the RTL (a pipeline flop left without its reset), the one-clock-reset tests catch four at loran_delay's top (capbuf's read valid, peak's sweep end, corr's window done, meas_ctrl's publish) and miss two: meas_ctrl's `meas_done` flop (the reset must fall on the clock that takes the end of a measurement whose record is complete) and trig's first valid stage (the reset must fall on the sample strobe's edge); ld4_top_reset_publish misses peak's sweep end (no reset falls on that clock); the plans draw none of those clocks | the reset-value checks of the benches and checkers cover the registers software sees; these two flops are internal pulses one clock long |
+| quad_enc: `qe_axis_chk`'s a_step_after_tick, a_match0_cause and a_match1_cause skip a step or match on the clock after a reset edge instead of failing it, and no reset-value check covers that clock | the other blocks' event rules require the clocks since the reset in the consequent; these keep the antecedent guard |
 | uart_stream: us_apb_master keeps its own TIMEOUT and PPROT flops (19), loaded from the request's copy at each accept | the copy alone would do; the master's proof reads its own timeout register |
 | loran_delay4: `ld4_interp` holds 264 bits of input copies and 207 of per-pair staging (about 500 of its 1045 flops) | reading `peak`'s held results directly would save about 270 flops, at the cost of the unit's input contract |
 | companion blocks: no finished layout (`make pnr BLOCK=...`), coverage, mutants or gate-level simulation yet | they come with each block's release; synthesis and floorplan figures are in the table above |
