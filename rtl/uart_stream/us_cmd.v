@@ -29,6 +29,7 @@ module us_cmd (
   localparam [1:0] ST_ARG = 2'd2;
   localparam [1:0] ST_CHECK = 2'd3;
   localparam integer GAP_W = 20;
+  localparam [GAP_W-1:0] GAP_CNT_MAX = {GAP_W{1'b1}};
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   reg [1:0] state_reg;
@@ -43,14 +44,21 @@ module us_cmd (
   reg [15:0] count_good_reg;
   reg [15:0] count_bad_reg;
 
+  // Soft reset and CMD_EN = 0 hold the parser waiting for SOF and count nothing, a gap drop
+  // registered on the clock before included.
+  wire held = clear | ~cfg_cmd_en;
   wire in_frame = (state_reg != ST_SOF);
   wire take = cfg_cmd_en & rx_valid;
   wire [7:0] sum_next = sum_reg + rx_data;
-  // The gap is counted in ticks on which the receiver is between characters.
-  wire [GAP_W-1:0] gap_cnt_inc = gap_cnt_reg + {{(GAP_W - 1) {1'b0}}, 1'b1};
+  // The gap is counted in ticks on which the receiver is between characters. GAP may be
+  // written while a frame waits, so the count is compared "at or past" the limit and holds
+  // at its top instead of wrapping: a limit lowered below the count acts on the next tick.
+  wire [GAP_W-1:0] gap_cnt_inc = (gap_cnt_reg == GAP_CNT_MAX) ? GAP_CNT_MAX :
+                                 gap_cnt_reg + {{(GAP_W - 1) {1'b0}}, 1'b1};
   wire [GAP_W-1:0] gap_limit = {cfg_gap, 4'd0};
+  // One hit a drop: the registered hit already ends the frame on the next clock.
   wire             gap_hit = cfg_cmd_en & in_frame & (cfg_gap != 16'd0) & tick & rx_idle &
-                             ~take & (gap_cnt_inc == gap_limit);
+                             ~take & ~gap_hit_reg & (gap_cnt_inc >= gap_limit);
 
   reg [1:0] state_next;
   reg good_next;
@@ -89,7 +97,7 @@ module us_cmd (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || clear || !cfg_cmd_en) begin
+    if (!rst_n || held) begin
       state_reg   <= ST_SOF;
       sum_reg     <= 8'd0;
       opcode_reg  <= 8'd0;
@@ -122,8 +130,8 @@ module us_cmd (
     end
   end
 
-  wire good_count = good_next & ~clear;
-  wire bad_count = bad_next & ~clear;
+  wire good_count = good_next & ~held;
+  wire bad_count = bad_next & ~held;
 
   // Counters survive soft reset and CMD_EN = 0; only a hard reset or COUNT_CLEAR clears them.
   always @(posedge clk) begin

@@ -1684,11 +1684,14 @@
   // ---- one-clock hard resets, in operation and out of the random initial state -------------
   `include "tb_us_reset1_cases.svh"
 
+  // ---- host command gap limit: lower, equal and higher limits while a frame waits ----------
+  `include "tb_us_gap_cases.svh"
+
   // ---- dispatcher: each case in its own process, so that each compiles as its own function
-  string case_names[20] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
+  string case_names[23] = '{"regs", "baud", "line", "rx_errors", "fifo", "flow", "master",
                             "errors", "cmd", "cmd_saturate", "starts", "resets", "throughput",
                             "random", "race_ctrl", "race_host", "race_edge", "race_level",
-                            "reset1", "reset1_first"};
+                            "reset1", "reset1_first", "gap_lower", "gap_random", "gap_held"};
   int    case_req = -1;
   bit    case_done = 1'b0;
   int    random_iterations = 40;
@@ -1720,6 +1723,9 @@
   `US_CASE_PROCESS(17, case_race(RACE_LEVEL, RACE_LEVEL_IDLE))
   `US_CASE_PROCESS(18, case_reset1())
   `US_CASE_PROCESS(19, case_reset1_first())
+  `US_CASE_PROCESS(20, case_gap_lower())
+  `US_CASE_PROCESS(21, case_gap_random())
+  `US_CASE_PROCESS(22, case_gap_held())
 
   task automatic run_case(input string name);
     int id;

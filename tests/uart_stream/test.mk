@@ -5,7 +5,7 @@ US_BENCH_FILES := $(call block_rtl,uart_stream) $(call block_chk,uart_stream) \
                   tests/uart_stream/us_host_model.sv tests/uart_stream/us_src_model.sv \
                   tests/uart_stream/tb_uart_stream.sv
 US_BENCH_DEPS  := tests/uart_stream/tb_uart_stream_cases.svh tests/uart_stream/tb_us_race_cases.svh \
-                  tests/uart_stream/tb_us_reset1_cases.svh
+                  tests/uart_stream/tb_us_reset1_cases.svh tests/uart_stream/tb_us_gap_cases.svh
 
 # name, case, seed, extra Verilator flags, timeout
 define US_TEST
@@ -43,6 +43,12 @@ $(eval $(call US_TEST,us_race_level,race_level,27,-GREC_PAIRS=64,120))
 # command, a source transfer, each at three drawn clocks) and out of the random initial state.
 $(eval $(call US_TEST,us_reset1,reset1,28,-GREC_PAIRS=64,240))
 $(eval $(call US_TEST,us_reset1_first,reset1_first +first_reset=1,29,-GREC_PAIRS=64,120))
+# Host command gap limit written while a frame waits: below, at and above the count reached,
+# clock by clock (us_gap_lower), and at random times in random frames and pauses; a drop met
+# by CMD_EN = 0 or a soft reset from two clocks before its tick to three after (us_gap_held).
+$(eval $(call US_TEST,us_gap_lower,gap_lower,30,-GREC_PAIRS=64,150))
+$(eval $(call US_TEST,us_gap_random,gap_random,31,-GREC_PAIRS=64,180))
+$(eval $(call US_TEST,us_gap_held,gap_held,32,-GREC_PAIRS=64,150))
 
 # Outside `make test`: CMD_COUNT saturation (65 540 characters) and a long random seed.
 US_LONG_TESTS := us_cmd_saturate us_random_long
