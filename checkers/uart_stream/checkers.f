@@ -15,3 +15,5 @@ checkers/uart_stream/uart_stream_chk.sv
 checkers/uart_stream/uart_stream_bind.sv
 checkers/uart_stream/us_src_copy_chk.sv
 checkers/uart_stream/us_src_copy_bind.sv
+checkers/uart_stream/us_cmd_chk.sv
+checkers/uart_stream/us_cmd_bind.sv
