@@ -815,6 +815,25 @@ apb master        source with random wait states: every pair and header word in 
                   DUMP, padding, CODE); TIMEOUT boundary (TIMEOUT waits pass, one more fails)
 host commands     DUMP, RESULT, PING token, ABORT mid-dump, unknown opcode; bad CHECK,
                   stray bytes, errored bytes, gap limit; CMD_COUNT and saturation
+gap limit         CMD_CFG.GAP written while a frame waits after SOF, OPCODE or ARG, clock by
+                  clock at DIV 256 (``us_gap_lower``): far below the count reached, at its bit
+                  period (reached exactly and 8 ticks past) and one bit period above; the drop
+                  on the first tick at or past the limit, CMD_COUNT.BAD from T + 2, CMD_BAD
+                  from T + 3, ``irq`` from T + 4, counted once; no limit for 2^20 + 16 ticks
+                  then GAP 3; GAP 0xFFFF drops at 0xFFFF0 ticks; a PING answered after each
+gap random        random frames, pauses and CMD_CFG writes between frames, between bytes and
+                  during characters (``us_gap_random``), every count 2 bit periods clear of
+                  its limit; GAP 0 periods, pauses far past a limit written later, GAP 0xFFFF
+                  over 5000 bit periods, a limit written 2^16 + 16 ticks into a pause;
+                  CMD_COUNT, CMD_BAD, CMD_OK, ``irq`` and every answer against a parser model
+                  of section 8
+gap held          a gap-limit drop on tick T met by a CTRL write clearing CMD_EN or by
+                  SOFT_RESET, the hold starting on each of T - 2 .. T + 3 at DIV 256
+                  (``us_gap_held``): nothing counted when held before T or with CMD_EN 0 on
+                  T; counted when held from T + 2 (BAD from T + 2, CMD_BAD from T + 3,
+                  ``irq`` from T + 4); a soft reset acting on T and a hold from T + 1, which
+                  section 8 leaves open: BAD, CMD_BAD and ``irq`` agree; no later drop, then
+                  a PING answered
 starts            register, event edge and level, host; arbitration and START_IGNORED
 source races      a write to each of SRC_BASE .. SRC_CFG set up one clock before, on and
                   after a request's take clock, for a host command, an event edge and
@@ -856,6 +875,14 @@ Bound checkers (``checkers/uart_stream/``, concurrent SVA under Verilator):
   and timeout come from the source registers as they were on its request's take clock; an
   accepted source-register write saw BUSY 0 in its setup phase; a write whose setup phase
   falls on a reset edge is not applied, by the slave or by the checker's copy.
+- Host command parser (``us_cmd_chk``): a frame model kept from the parser's inputs (SOF,
+  OPCODE, ARG, CHECK with a zero byte sum; stray bytes, errored entries and a wrong CHECK
+  dropped; the gap count of 8.3, which drops a frame once it reaches GAP x 16, also after
+  GAP is lowered below it; nothing counted while the parser is held) gives every good and
+  bad pulse on its clock (the clock after the take, two clocks after the gap tick) and each
+  command's opcode and ARG; CMD_COUNT's fields step by one with each pulse, hold at 0xFFFF
+  and read 0 after COUNT_CLEAR (which wins over an increment on its clock) and after a reset
+  edge.
 - Receiver (``us_rx_chk``): an entry is a one-clock pulse on the clock after a tick; a break
   entry has data 0 and neither FE nor PE. ``us_rx_model_chk`` runs a model of the rules of
   5.2 beside the receiver and compares every entry, flag and the idle state.
@@ -887,7 +914,7 @@ idle bit time between DUMP characters at 3 Mbaud   none: largest start-to-start 
                                                    times) over the 4185 gaps of a full DUMP
                                                    (``make run-us_throughput``)
 bit period and baud error per divisor              to be measured by ``make run-us_baud``
-cell area after synthesis (default parameters)     120 303 um2, 6800 cells of which 1242
+cell area after synthesis (default parameters)     121 162 um2, 6946 cells of which 1242
                                                    flops (``make synth BLOCK=uart_stream``)
 worst setup slack, slow corner, 20 ns clock, at    +9.43 ns on the ``s_uart_cts_n`` and
 the floorplan stage (ideal clock, no wires)        ``ev_record`` synchronizer inputs (10 ns
