@@ -69,9 +69,10 @@ with NumPy, GNU make; for the flow and `make gls`, OpenROAD flow scripts, the IH
 and Icarus Verilog 13. `.ci/run` checks for the test command's tools and runs it; it fails
 when one is missing.
 
-On an 8-core machine with nothing else running, `.ci/run` took 47 minutes (2824 s) for the
-whole test command, over the half hour aimed at; the long parts are the top-level tests'
-builds and runs of loran_delay and loran_delay4, in `make test` and again in `make coverage`.
+On an 8-core machine, `.ci/run` took 45 minutes (2704 s) for the whole test command, with
+two long runs beside it for its first 30 minutes: over the half hour aimed at. The long parts
+are the top-level tests' builds and runs of loran_delay and loran_delay4, in `make test` and
+again in `make coverage`.
 
 ## loran_delay release 1.1
 
@@ -110,12 +111,12 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | PASS on a clone of main in 2824 s: lint of all six tops; 157 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants as below |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | PASS on a clone of main in 2704 s: lint of all six tops; 160 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants as below |
 | RTL line and branch coverage (goal 90 %) | 100 % of lines (103 / 103) and of branches (218 / 218) of loran_delay's RTL; every checker cover point hit (54 / 54) (`make coverage`) |
 | mutants | 28 of 30 killed, 2 waived as equivalent (m18 and m13, their reasons in the table), 0 errors (`make mutants`) |
 | formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
 | top_random_s1, top_random_s2 (in `make test`) | PASS, both seeds: 10 and 8 triggers, 7 and 4 measurements ended, 9 and 7 results, 1 and 0 aborts, 2 and 5 soft resets, 3 and 0 hard resets, 85 and 87 refused accesses, 8/2 and 9/7 bad ADC frames on ch0/ch1; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
-| `make top-random-long` (outside `make test`) | PASS on the present RTL, with the checkers as they were before their reset-edge guards (not rerun since): 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
+| `make top-random-long` (outside `make test`) | PASS on the present RTL and checkers: 92 triggers, 68 measurements ended, 87 results, 15 aborts, 52 soft resets, 8 hard resets, 1021 refused accesses, 57/60 bad ADC frames on ch0/ch1; converter access times up to 90 ns, 20 frames later than one sclk period delivered as the plan asked; every read, PSLVERR, `irq` level, result, record and correlation value equal to the model's |
 | `make gls` (outside `make test`: needs `make synth`, or `GLS_NETLIST=`) | PASS on the synthesized netlist of the present RTL (release 1.1): started from X with a 20-clock reset, every output known from reset clock 1 of 20, then 0 or 1 in all 2,375,856 clocks after release; top_impulse's first measurement (T 292, lag 37, peak 46972), its 293 correlation values and its 2048-pair record equal the model's; start period 1136 clocks in all 2091 periods |
 | `make pnr` (outside `make test`) | met on the present RTL (release 1.1), with an earliest and a latest delay on every port: every net routed (10,826), no router DRC violation; slow corner setup +5.055 ns, hold +0.901 ns; fast corner setup +8.735 ns, hold +0.203 ns, at the 20 ns clock; at the fast corner the worst hold is +0.545 ns from an input, +0.203 ns to an output and +0.266 ns at a macro pin (`make pnr`, which ends with `make pnr-report`); 0.466 mm2 of cells and macros on a 1.2 mm square die. Hold is closed by the flow settings of `flow/config.mk` (a 0.4 ns hold margin at global-route repair only; `doc/spec.rst` section 14 gives the cause, the path breakdown and the port paths) |
 
@@ -124,9 +125,9 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 Each block is its own top with its own page, tests, checkers, proofs and flow settings; all
 join `make lint`, `make test`, `make elab` and `make formal`. The long runs named below
-(`make us-long`, `pdm-long`, `qe-long`, `dm-long`) passed with the checkers as they were
-before their reset-edge guards and have not been rerun since. Coverage, mutants and the layout
-run (`make pnr BLOCK=name`) come with each block's release and have not been run.
+(`make us-long`, `pdm-long`, `qe-long`, `dm-long`) pass on the present RTL and checkers.
+Coverage, mutants and the layout run (`make pnr BLOCK=name`) come with each block's release
+and have not been run.
 
 | block | tests (`make test`) | proofs (`make formal`) | figures |
 |---|---|---|---|
