@@ -914,7 +914,7 @@ idle bit time between DUMP characters at 3 Mbaud   none: largest start-to-start 
                                                    times) over the 4185 gaps of a full DUMP
                                                    (``make run-us_throughput``)
 bit period and baud error per divisor              to be measured by ``make run-us_baud``
-cell area after synthesis (default parameters)     121 162 um2, 6946 cells of which 1242
+cell area after synthesis (default parameters)     121 465 um2, 6943 cells of which 1242
                                                    flops (``make synth BLOCK=uart_stream``)
 worst setup slack, slow corner, 20 ns clock, at    +9.43 ns on the ``s_uart_cts_n`` and
 the floorplan stage (ideal clock, no wires)        ``ev_record`` synchronizer inputs (10 ns
