@@ -591,10 +591,12 @@ checker            properties
 qe_axis_chk        a filtered level changes only the cycle after a sample tick; a step is
                    one changed channel of the filtered sample and an illegal transition two;
                    a step follows a tick and never comes with an illegal transition; POS is
-                   held, moves to POS_STEP, or is set by CLEAR, LOAD or an index reset; a
-                   match only the cycle after a crossing step onto the enabled value, and
-                   every such step gives one; no two matches of one compare on consecutive
-                   cycles (except section 4.6's cases); ``cmp_out`` the registered OR
+                   held, moves to POS_STEP, or is set by CLEAR, LOAD or an index reset; the
+                   OVF and UNF events exactly in the cycle of a step that sets POS and wraps
+                   (section 4.4, linear and modulo), never otherwise; a match only the cycle
+                   after a crossing step onto the enabled value, and every such step gives
+                   one; no two matches of one compare on consecutive cycles (except section
+                   4.6's cases); ``cmp_out`` the registered OR
 qe_filter_chk      the output changes only the cycle after a tick, to the level sampled on
                    it, after FILTER_LEN samples; nothing changes without a tick; the count
                    stays below FILTER_LEN and restarts on a sample at the output level
@@ -619,7 +621,8 @@ qe_count       on one axis with free pins, ticks, configuration and commands: a 
                level changes only after a tick; a step is one changed channel of a filtered
                sample, an illegal transition two, never both; POS is held, moves by one
                count (POS_STEP), or is set by CLEAR, LOAD or an index reset; POS never
-               changes on an illegal transition otherwise
+               changes on an illegal transition otherwise; the OVF and UNF events exactly
+               with a step that sets POS and wraps (section 4.4), never otherwise
 qe_cmp         one match (and one ``cmp_out`` pulse) per crossing: a match exactly when the
                previous cycle's step landed on the enabled compare value, never on two
                consecutive cycles for one unchanged compare (CPR = 1 in modulo mode

@@ -18,6 +18,8 @@ bind qe_axis qe_axis_chk u_qe_axis_chk (
     .illegal    (illegal),
     .ev_index   (ev_index),
     .pos        (pos),
+    .ev_ovf     (ev_ovf),
+    .ev_unf     (ev_unf),
     .match0     (match0),
     .match1     (match1),
     .cmp_out    (cmp_out)

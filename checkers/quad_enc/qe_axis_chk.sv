@@ -1,6 +1,7 @@
 // Bound checker of qe_axis: the position moves by at most one count per filtered sample and
-// never on an illegal transition (unless a command or an index reset sets it); one compare
-// match per crossing; cmp_out the registered OR of the matches (doc/quad_enc.rst, 4.3-4.6).
+// never on an illegal transition (unless a command or an index reset sets it); OVF and UNF
+// exactly on a wrapping step that sets POS; one compare match per crossing; cmp_out the
+// registered OR of the matches (doc/quad_enc.rst, 4.3-4.6).
 `include "quad_enc_defs.vh"
 
 module qe_axis_chk (
@@ -22,6 +23,8 @@ module qe_axis_chk (
     input logic        illegal,
     input logic        ev_index,
     input logic [31:0] pos,
+    input logic        ev_ovf,
+    input logic        ev_unf,
     input logic        match0,
     input logic        match1,
     input logic        cmp_out
@@ -42,6 +45,17 @@ module qe_axis_chk (
   wire crossing = step && !override;
   // One count never lands on the value it left, except modulo with CPR = 1 (TOP 0).
   wire steps_move = !modulo || cpr_top != 32'd0;
+
+  // Section 4.4: the linear range of the signed 32-bit position, where a count wraps.
+  localparam logic [31:0] POS_MAX = 32'h7FFF_FFFF;
+  localparam logic [31:0] POS_MIN = 32'h8000_0000;
+
+  // Section 4.4: a step that sets POS wraps up from POS_MAX (linear) or from TOP and above
+  // (modulo), and down from POS_MIN (linear) or from 0 or above TOP (modulo). A step
+  // replaced by a command or an index reset gives no wrap flag.
+  wire wrap_up = crossing && step_up && (modulo ? pos >= cpr_top : pos == POS_MAX);
+  wire wrap_down = crossing && !step_up &&
+      (modulo ? (pos == 32'd0 || pos > cpr_top) : pos == POS_MIN);
 
   // Section 4.4: the position after a step.
   logic [31:0] step_value;
@@ -126,6 +140,24 @@ module qe_axis_chk (
   ))
   else $error("qe_axis: LOAD did not set PRESET");
 
+  // Wrap flags: the OVF and UNF events (AX_IRQ_STATUS set at the next edge) come exactly in
+  // the cycle of a wrapping step.
+  a_ovf_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_ovf |-> wrap_up)
+  else $error("qe_axis: OVF without an up step that wraps");
+
+  a_ovf_every :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_up |-> ev_ovf)
+  else $error("qe_axis: up step that wraps without OVF");
+
+  a_unf_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_unf |-> wrap_down)
+  else $error("qe_axis: UNF without a down step that wraps");
+
+  a_unf_every :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_down |-> ev_unf)
+  else $error("qe_axis: down step that wraps without UNF");
+
   // Compares: a match exactly the cycle after a crossing step lands on the enabled value.
   a_match0_cause :
   assert property (@(posedge clk) disable iff (!rst_n) (rst_n_prev && match0) |-> ($past(
@@ -181,6 +213,14 @@ module qe_axis_chk (
   cover property (@(posedge clk) disable iff (!rst_n) index_reset);
   c_step_replaced :
   cover property (@(posedge clk) disable iff (!rst_n) step && override);
+  c_ovf_linear :
+  cover property (@(posedge clk) disable iff (!rst_n) wrap_up && !modulo);
+  c_unf_linear :
+  cover property (@(posedge clk) disable iff (!rst_n) wrap_down && !modulo);
+  c_ovf_modulo :
+  cover property (@(posedge clk) disable iff (!rst_n) wrap_up && modulo);
+  c_unf_modulo :
+  cover property (@(posedge clk) disable iff (!rst_n) wrap_down && modulo);
   c_match0 :
   cover property (@(posedge clk) disable iff (!rst_n) match0);
   c_match1 :

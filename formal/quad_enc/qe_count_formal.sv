@@ -1,6 +1,7 @@
 // Formal harness of the quad_enc counting path (one qe_axis, every input free): the position
 // moves by at most one count per filtered sample, to the step's value, and never on an
-// illegal transition, unless a command or an index reset sets it (doc/quad_enc.rst, 4.3-4.5).
+// illegal transition, unless a command or an index reset sets it; OVF and UNF come exactly
+// with a wrapping step that sets POS (doc/quad_enc.rst, 4.3-4.5).
 `include "quad_enc_defs.vh"
 
 module qe_count_formal (
@@ -78,6 +79,10 @@ module qe_count_formal (
   always @(posedge clk) init_reg <= 1'b0;
   always @* if (init_reg) assume (!rst_n);
 
+  // Section 4.4: the linear range of the signed 32-bit position, where a count wraps.
+  localparam [31:0] POS_MAX = 32'h7FFF_FFFF;
+  localparam [31:0] POS_MIN = 32'h8000_0000;
+
   // Observed levels: the filtered A and B (AX_STATUS bits), the decoder's step and illegal
   // flags, and the position unit's index reset decision.
   wire        filt_a = status[`QE_AX_STATUS_A];
@@ -89,6 +94,9 @@ module qe_count_formal (
   wire        illegal = dut.illegal;
   wire        index_reset = dut.u_position.index_reset;
   wire        command = cmd_clear | cmd_load;
+  wire        ev_ovf = events[`QE_AX_IRQ_OVF];
+  wire        ev_unf = events[`QE_AX_IRQ_UNF];
+  wire        crossing = step & ~(command | index_reset);
 
   // The specification's step value (section 4.4), from the position of the step's cycle.
   reg  [31:0] step_value;
@@ -135,6 +143,27 @@ module qe_count_formal (
   wire past_override = past_clear_reg | past_load_reg | past_index_reset_reg;
   wire changed_a = filt_a != past_filt_a_reg;
   wire changed_b = filt_b != past_filt_b_reg;
+
+  // A step that sets POS (not replaced by a command or an index reset) wraps up from POS_MAX
+  // (linear) or from TOP and above (modulo), down from POS_MIN (linear) or from 0 or above
+  // TOP (modulo); only such a step gives a wrap flag.
+  wire wraps_up_from = modulo ? pos >= cpr_top : pos == POS_MAX;
+  wire wraps_down_from = modulo ? (pos == 32'd0 || pos > cpr_top) : pos == POS_MIN;
+  wire wrap_up = crossing & step_up & wraps_up_from;
+  wire wrap_down = crossing & ~step_up & wraps_down_from;
+
+  // The wrap flags are rules of one cycle: they hold in every cycle out of reset, the first
+  // after a reset of one clock included.
+  wire running = !init_reg && rst_n;
+
+  always @* begin
+    if (running) begin
+      a_ovf_cause : assert (!ev_ovf || wrap_up);
+      a_ovf_every : assert (!wrap_up || ev_ovf);
+      a_unf_cause : assert (!ev_unf || wrap_down);
+      a_unf_every : assert (!wrap_down || ev_unf);
+    end
+  end
 
   always @* begin
     if (check) begin
