@@ -564,6 +564,16 @@ signals, and converts it to pin waveforms itself.
   long run outside the CI budget), no count.
 - Linear wraps with OVF/UNF after a LOAD near the limits; modulo with several CPR, both
   directions, out-of-range LOAD.
+- Wrap flags count by count (``qe_wrap_edges``): single counts both ways from loads at and
+  beside 0x7FFFFFFF, 0x80000000 and 0, walks of single counts across both linear limits,
+  and modulo counts from TOP - 1, TOP, TOP + 1, 0, 1 and 0xFFFFFFFF for CPR 1, 2, 5 and
+  2^31, on the first and the last axis; after every count POS and AX_IRQ_STATUS read
+  exactly and ``irq`` watched clock by clock with OVF and UNF enabled.
+- Random traffic near the limits (``qe_random_edges``, ``+edge_values=1``): PRESET, CMP0
+  and CMP1 drawn mostly within 30 counts of 0x7FFFFFFF, 0x80000000 and 0, CPR now and
+  then 2^31 - 1 or 2^31, extra LOADs and OVF/UNF mostly enabled; the run fails with fewer
+  than 20 model wraps of each kind (linear OVF, linear UNF, modulo OVF, modulo UNF, modulo
+  at TOP >= 2^31 - 2).
 - Index: pulses of several widths and quadrants, qualified and not; the three IDX_MODE
   settings with IDX_SEEN re-arm; index check with right and wrong CPR and a reversal.
 - Compare: crossings both ways, dwell on the value, both compares on one value, LOAD onto

@@ -85,6 +85,12 @@ class qe_ref_model #(
   bit index_seen[NAXES];
   bit match_seen[NAXES];
   bit snapshot_seen;
+  // Wrap flags set by the row "step" in the last modelled cycle, with the mode and TOP in
+  // force in that cycle (section 4.4), so that a bench can count wraps per mode.
+  bit ovf_seen[NAXES];
+  bit unf_seen[NAXES];
+  bit wrap_modulo[NAXES];
+  bit [31:0] wrap_top[NAXES];
 
   function new();
     reset();
@@ -108,6 +114,10 @@ class qe_ref_model #(
       illegal_seen[n] = 0;
       index_seen[n] = 0;
       match_seen[n] = 0;
+      ovf_seen[n] = 0;
+      unf_seen[n] = 0;
+      wrap_modulo[n] = 0;
+      wrap_top[n] = 0;
     end
     snapshot_seen = 0;
   endfunction
@@ -509,6 +519,10 @@ class qe_ref_model #(
       illegal_seen[n] = illegal;
       index_seen[n] = idx_event;
       match_seen[n] = match0 || match1;
+      ovf_seen[n] = row_step && wrap && up;
+      unf_seen[n] = row_step && wrap && !up;
+      wrap_modulo[n] = modulo;
+      wrap_top[n] = top;
       ac[n] = x;
     end
     gc = g;

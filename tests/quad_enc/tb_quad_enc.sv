@@ -81,6 +81,17 @@ module tb_quad_enc #(
   longint cov_snapshot = 0;
   longint cov_refused = 0;
   longint cov_b2b = 0;
+  // Wraps set by the model's row "step" (section 4.4), per mode; modulo wraps at a TOP of
+  // 2^31 - 2 or more (CPR 2^31 - 1 or 2^31) also counted apart.
+  localparam bit [31:0] LARGE_TOP = 32'h7FFF_FFFE;
+  longint cov_ovf_linear = 0;
+  longint cov_unf_linear = 0;
+  longint cov_ovf_modulo = 0;
+  longint cov_unf_modulo = 0;
+  longint cov_wrap_large_top = 0;
+  // +edge_values=1: the random traffic draws PRESET, CMP0, CMP1 and CPR near the position
+  // limits; 0 keeps the random stream of the other random tests.
+  int edge_values = 0;
 
   function automatic void fail(input string msg);
     if (error_count < FAIL_PRINT_MAX) $display("FAIL cycle %0d t=%0t: %s", cycle, $time, msg);
@@ -104,6 +115,15 @@ module tb_quad_enc #(
         cov_illegal += longint'(model.illegal_seen[n]);
         cov_index += longint'(model.index_seen[n]);
         cov_match += longint'(model.match_seen[n]);
+        if (model.wrap_modulo[n]) begin
+          cov_ovf_modulo += longint'(model.ovf_seen[n]);
+          cov_unf_modulo += longint'(model.unf_seen[n]);
+          if (model.wrap_top[n] >= LARGE_TOP)
+            cov_wrap_large_top += longint'(model.ovf_seen[n] || model.unf_seen[n]);
+        end else begin
+          cov_ovf_linear += longint'(model.ovf_seen[n]);
+          cov_unf_linear += longint'(model.unf_seen[n]);
+        end
       end
       cov_snapshot += longint'(model.snapshot_seen);
     end
@@ -806,6 +826,53 @@ module tb_quad_enc #(
       return 12'($urandom) | 12'h001;
     endfunction
 
+    // The present draw of PRESET, CMP0 and CMP1: mostly small values around 0.
+    function automatic bit [31:0] small_value(input bit [31:0] data);
+      if ($urandom_range(0, 3) != 0) return 32'($signed($urandom_range(0, 60)) - 30);
+      return data;
+    endfunction
+
+    // +edge_values=1: PRESET, CMP0 and CMP1 mostly within EDGE_SPAN counts of 0x7FFFFFFF (the
+    // linear up limit, the TOP of a CPR of 2^31), 0x80000000 (the linear down limit) or 0
+    // (the modulo down wrap), so that a LOAD puts the random motion across a wrap.
+    localparam int EDGE_SPAN = 30;
+    function automatic bit [31:0] edge_value(input bit [31:0] data);
+      bit [31:0] offset;
+      offset = 32'($signed($urandom_range(0, 2 * EDGE_SPAN)) - EDGE_SPAN);
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1: return small_value(data);
+        2, 3, 4: return 32'h7FFF_FFFF + offset;
+        5, 6, 7: return 32'h8000_0000 + offset;
+        default: return 32'hFFFF_FFFF + offset;
+      endcase
+    endfunction
+
+    // +edge_values=1: now and then the largest CPRs, TOP = 2^31 - 1 or 2^31 - 2.
+    function automatic bit [31:0] edge_cpr(input bit [31:0] data);
+      case ($urandom_range(
+          0, 4
+      ))
+        0: return `QE_CPR_MAX;
+        1: return `QE_CPR_MAX - 32'd1;
+        default: return ($urandom_range(0, 9) == 0) ? data : 32'($urandom_range(0, 40));
+      endcase
+    endfunction
+
+    // +edge_values=1: OVF and UNF mostly enabled, often alone, so that irq shows their timing
+    // rather than staying high on another cause.
+    localparam bit [7:0] WRAP_CAUSES = 8'((1 << `QE_AX_IRQ_OVF) | (1 << `QE_AX_IRQ_UNF));
+    function automatic bit [31:0] edge_irq_enable(input bit [31:0] data);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return data;
+        1, 2: return 32'(WRAP_CAUSES);
+        default: return data | 32'(WRAP_CAUSES);
+      endcase
+    endfunction
+
     function automatic bit [31:0] random_data(input bit [11:0] addr);
       bit [ 6:0] offset;
       bit [31:0] data;
@@ -813,6 +880,11 @@ module tb_quad_enc #(
       if (addr < 12'h100) begin
         if (addr == `QE_REG_PRESCALE) return data & 32'h7;
         if (addr == `QE_REG_SPEED_PERIOD) return 32'($urandom_range(40, 3000));
+        // +edge_values=1: mostly every axis on and SNAP, SPEED off, so that irq follows the
+        // axis causes
+        if (addr == `QE_REG_IRQ_ENABLE && edge_values != 0) begin
+          if ($urandom_range(0, 3) != 0) return (32'd1 << NUM_AXES) - 32'd1;
+        end
         return data;
       end
       offset = 7'((int'(addr) - 'h100) % 'h80);
@@ -821,9 +893,13 @@ module tb_quad_enc #(
           data[`QE_AX_CTRL_FILTER_MSB:`QE_AX_CTRL_FILTER_LSB] = 8'($urandom_range(0, 6));
           if ($urandom_range(0, 3) != 0) data[`QE_AX_CTRL_ENABLE] = 1'b1;
         end
-        `QE_AX_CPR: data = ($urandom_range(0, 9) == 0) ? data : 32'($urandom_range(0, 40));
+        `QE_AX_CPR:
+        if (edge_values != 0) data = edge_cpr(data);
+        else data = ($urandom_range(0, 9) == 0) ? data : 32'($urandom_range(0, 40));
         `QE_AX_PRESET, `QE_AX_CMP0, `QE_AX_CMP1:
-        if ($urandom_range(0, 3) != 0) data = 32'($signed($urandom_range(0, 60)) - 30);
+        if (edge_values != 0) data = edge_value(data);
+        else data = small_value(data);
+        `QE_AX_IRQ_ENABLE: if (edge_values != 0) data = edge_irq_enable(data);
         `QE_AX_STALL_TIMEOUT: data = 32'($urandom_range(0, 400));
         default: ;
       endcase
@@ -875,6 +951,20 @@ module tb_quad_enc #(
       end
     endtask
 
+    // +edge_values=1: one axis loaded with a PRESET near a limit, once in EDGE_LOAD_EVERY
+    // operations, so that the position often sits within a few counts of a wrap while the
+    // random motion runs.
+    localparam int EDGE_LOAD_EVERY = 20;
+    task automatic edge_load();
+      bit [31:0] value;
+      bit err;
+      int n;
+      n = $urandom_range(0, NUM_AXES - 1);
+      apb_xfer(1'b1, ax_addr(n, `QE_AX_PRESET), edge_value($urandom), 4'hF, value, err, 1'b0);
+      apb_xfer(1'b1, ax_addr(n, `QE_AX_CMD), 32'd1 << `QE_AX_CMD_LOAD, 4'hF, value, err,
+               ($urandom_range(0, 3) != 0));
+    endtask
+
     task automatic random_traffic(input int ops, input int reset_every, input bit with_motion);
       bit [31:0] value;
       bit err;
@@ -898,6 +988,8 @@ module tb_quad_enc #(
         if (reset_every > 0 && $urandom_range(1, reset_every) == 1) begin
           do_reset($urandom_range(1, 5));
           clocks($urandom_range(0, 40));
+        end else if (edge_values != 0 && $urandom_range(1, EDGE_LOAD_EVERY) == 1) begin
+          edge_load();
         end else if (kind < 60) begin
           apb_xfer(1'b0, addr, 0, 0, value, err, ($urandom_range(0, 3) != 0));
         end else if (kind < 70) begin
@@ -1530,6 +1622,208 @@ module tb_quad_enc #(
     endtask
 
     // ---------------------------------------------------------------------------------------
+    // Case: the wrap flags count by count. Single counts from loads at and beside the linear
+    // limits and the modulo range ends, and walks across the linear limits, on the first and
+    // the last axis; after every count POS, AX_IRQ_STATUS and irq against the POS_STEP table
+    // (section 4.4) and the OVF/UNF causes (section 5.3).
+    task automatic case_wrap_edges();
+      // counts per axis, planned from the table: 8 linear starts both ways, walks of 8 + 8 and
+      // 4 + 4 counts, and 3 + 4 + 6 + 6 modulo starts both ways (CPR 1, 2, 5, 2^31)
+      localparam int LINEAR_STARTS = 8;
+      localparam int MODULO_STARTS = 19;
+      localparam int WALK_COUNTS = 24;
+      localparam int COUNTS_PER_AXIS = 2 * LINEAR_STARTS + WALK_COUNTS + 2 * MODULO_STARTS;
+      // wrapping counts per axis and per flag: 1 linear, 2 in the walks, 12 modulo
+      localparam int OVF_PER_AXIS = 15;
+      localparam int UNF_PER_AXIS = 15;
+      // a pin driven in cycle k gives the step in cycle k+3 (synchronizer, filter N = 1) and
+      // irq from cycle k+5 (cause at edge k+4, then the irq flop)
+      localparam int IRQ_RISE_CLOCKS = 5;
+      localparam int WATCH_CLOCKS = 7;
+      bit [31:0] linear_starts[LINEAR_STARTS] = '{
+          32'h7FFF_FFFD,
+          32'h7FFF_FFFE,
+          32'h7FFF_FFFF,
+          32'h8000_0000,
+          32'h8000_0001,
+          32'h8000_0002,
+          32'hFFFF_FFFF,
+          32'h0000_0000
+      };
+      bit [31:0] walk_starts[4] = '{32'h7FFF_FFFB, 32'h8000_0004, 32'h8000_0001, 32'h7FFF_FFFE};
+      int walk_dirs[4] = '{1, -1, -1, 1};
+      int walk_lengths[4] = '{8, 8, 4, 4};
+      string up_name = "up";
+      string down_name = "down";
+      bit [31:0] modulo_cprs[4] = '{32'd1, 32'd2, 32'd5, 32'h8000_0000};
+      // the plan: one entry per count, LOAD of its start first where plan_load is set
+      bit plan_load[$];
+      bit [31:0] plan_start[$];
+      int plan_dir[$];
+      bit plan_modulo[$];
+      bit [31:0] plan_cpr[$];
+      string plan_what[$];
+      int axes[$];
+      bit [31:0] pos;
+      bit [31:0] top;
+      bit [31:0] pos_next;
+      bit [31:0] candidates[6];
+      bit [31:0] starts[$];
+      bit ovf;
+      bit unf;
+      bit mode_modulo;
+      bit [31:0] mode_cpr;
+      int counts_run;
+      int ovf_run;
+      int unf_run;
+      longint steps_before;
+
+      foreach (linear_starts[i]) begin
+        for (int direction = 1; direction >= -1; direction -= 2) begin
+          plan_load.push_back(1);
+          plan_start.push_back(linear_starts[i]);
+          plan_dir.push_back(direction);
+          plan_modulo.push_back(0);
+          plan_cpr.push_back(`QE_RST_CPR);
+          plan_what.push_back(
+              $sformatf(
+              "linear from 0x%08x %s", linear_starts[i], direction > 0 ? up_name : down_name));
+        end
+      end
+      // walks: eight counts up through 0x7FFFFFFF and down through 0x80000000, then four each
+      // way across the same limit in the other sense
+      foreach (walk_starts[w]) begin
+        for (int count = 1; count <= walk_lengths[w]; count++) begin
+          plan_load.push_back(count == 1);
+          plan_start.push_back(walk_starts[w]);
+          plan_dir.push_back(walk_dirs[w]);
+          plan_modulo.push_back(0);
+          plan_cpr.push_back(`QE_RST_CPR);
+          plan_what.push_back($sformatf(
+                              "walk from 0x%08x, count %0d %s",
+                              walk_starts[w],
+                              count,
+                              walk_dirs[w] > 0 ? up_name : down_name
+                              ));
+        end
+      end
+      // modulo: TOP-1, TOP, TOP+1 (out of range), 0, 1 and 0xFFFFFFFF, each once
+      foreach (modulo_cprs[c]) begin
+        top = modulo_cprs[c] - 1;
+        candidates = '{top - 1, top, top + 1, 32'd0, 32'd1, 32'hFFFF_FFFF};
+        starts.delete();
+        foreach (candidates[i]) begin
+          if (i == 0 && top == 0) continue;  // no TOP-1 in a range of one count
+          if (candidates[i] inside {starts}) continue;
+          starts.push_back(candidates[i]);
+        end
+        foreach (starts[i]) begin
+          for (int direction = 1; direction >= -1; direction -= 2) begin
+            plan_load.push_back(1);
+            plan_start.push_back(starts[i]);
+            plan_dir.push_back(direction);
+            plan_modulo.push_back(1);
+            plan_cpr.push_back(modulo_cprs[c]);
+            plan_what.push_back($sformatf(
+                                "modulo CPR 0x%08x from 0x%08x %s",
+                                modulo_cprs[c],
+                                starts[i],
+                                direction > 0 ? up_name : down_name
+                                ));
+          end
+        end
+      end
+
+      axes.push_back(0);
+      if (NUM_AXES > 1) axes.push_back(NUM_AXES - 1);
+      do_reset(3);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        enc[n].place(0);
+        drive_pins(n);
+      end
+      settle(8, 0);
+      counts_run = 0;
+      ovf_run = 0;
+      unf_run = 0;
+      steps_before = cov_steps;
+      foreach (axes[a]) begin
+        int n;
+        n = axes[a];
+        apb_write(ax_addr(n, `QE_AX_IRQ_ENABLE),
+                  (32'd1 << `QE_AX_IRQ_OVF) | (32'd1 << `QE_AX_IRQ_UNF));
+        apb_write(`QE_REG_IRQ_ENABLE, 32'd1 << n);
+        set_cpr(n, `QE_RST_CPR);
+        set_axis(n, 1, 1);
+        mode_modulo = 0;
+        mode_cpr = `QE_RST_CPR;
+        pos = 0;
+        foreach (plan_dir[i]) begin
+          string what;
+          what = $sformatf("axis %0d, %s", n, plan_what[i]);
+          if (plan_modulo[i] != mode_modulo || plan_cpr[i] != mode_cpr) begin
+            set_cpr(n, plan_cpr[i]);
+            set_axis(n, 1, 1, 0, plan_modulo[i]);
+            mode_modulo = plan_modulo[i];
+            mode_cpr = plan_cpr[i];
+          end
+          if (plan_load[i]) begin
+            load_pos(n, plan_start[i]);
+            pos = plan_start[i];
+          end
+          clear_axis_irq(n);
+          expect_reg(ax_addr(n, `QE_AX_IRQ_STATUS), 0, {what, ", before the count"});
+          if (irq !== 1'b0) fail($sformatf("%s: irq %b before the count", what, irq));
+          // the expectation, from the POS_STEP table
+          top = mode_cpr - 1;
+          ovf = 0;
+          unf = 0;
+          if (!mode_modulo) begin
+            pos_next = pos + 32'(plan_dir[i]);
+            ovf = (plan_dir[i] > 0 && pos == 32'h7FFF_FFFF);
+            unf = (plan_dir[i] < 0 && pos == 32'h8000_0000);
+          end else if (plan_dir[i] > 0) begin
+            ovf = (pos >= top);
+            pos_next = ovf ? 32'd0 : pos + 32'd1;
+          end else begin
+            unf = (pos == 0 || pos > top);
+            pos_next = unf ? top : pos - 32'd1;
+          end
+          move_sync(n, plan_dir[i], 1);
+          for (int clk_count = 1; clk_count <= WATCH_CLOCKS; clk_count++) begin
+            @(negedge clk);
+            if (irq !== ((ovf || unf) && clk_count >= IRQ_RISE_CLOCKS))
+              fail($sformatf("%s: irq %b %0d clocks after the pin edge", what, irq, clk_count));
+          end
+          expect_reg(ax_addr(n, `QE_AX_POS), pos_next, what);
+          expect_reg(ax_addr(n, `QE_AX_IRQ_STATUS),
+                     (32'(ovf) << `QE_AX_IRQ_OVF) | (32'(unf) << `QE_AX_IRQ_UNF), what);
+          pos = pos_next;
+          counts_run++;
+          ovf_run += int'(ovf);
+          unf_run += int'(unf);
+        end
+        clear_axis_irq(n);
+      end
+      clocks(5);
+      $display("tb_quad_enc: wrap_edges: %0d single counts checked, %0d OVF, %0d UNF", counts_run,
+               ovf_run, unf_run);
+      if (counts_run != COUNTS_PER_AXIS * axes.size() || ovf_run != OVF_PER_AXIS * axes.size() ||
+          unf_run != UNF_PER_AXIS * axes.size())
+        fail($sformatf(
+             "wrap_edges ran %0d counts (%0d OVF, %0d UNF), planned %0d (%0d, %0d)",
+             counts_run,
+             ovf_run,
+             unf_run,
+             COUNTS_PER_AXIS * axes.size(),
+             OVF_PER_AXIS * axes.size(),
+             UNF_PER_AXIS * axes.size()
+             ));
+      if (cov_steps - steps_before != longint'(counts_run))
+        fail($sformatf(
+             "the model saw %0d steps for %0d counts", cov_steps - steps_before, counts_run));
+    endtask
+
+    // ---------------------------------------------------------------------------------------
     // Case: index capture, qualification, reset modes, IDX_SEEN re-arm and the index check.
     task automatic case_index();
       bit [31:0] value;
@@ -2031,6 +2325,8 @@ module tb_quad_enc #(
 
     // ---------------------------------------------------------------------------------------
     // Case: random configuration, motion and register traffic with resets in operation.
+    // With +edge_values=1, at least EDGE_WRAP_MIN wraps of each kind in the model.
+    localparam int EDGE_WRAP_MIN = 20;
     task automatic case_random(input int ops);
       do_reset(3);
       random_traffic(ops, 800, 1);
@@ -2045,6 +2341,19 @@ module tb_quad_enc #(
              cov_match,
              cov_snapshot,
              cov_refused
+             ));
+      if (edge_values != 0 &&
+          (cov_ovf_linear < EDGE_WRAP_MIN || cov_unf_linear < EDGE_WRAP_MIN ||
+           cov_ovf_modulo < EDGE_WRAP_MIN || cov_unf_modulo < EDGE_WRAP_MIN ||
+           cov_wrap_large_top < EDGE_WRAP_MIN))
+        fail($sformatf(
+             "edge values too thin: linear OVF %0d UNF %0d, modulo OVF %0d UNF %0d, large TOP %0d (minimum %0d each)",
+             cov_ovf_linear,
+             cov_unf_linear,
+             cov_ovf_modulo,
+             cov_unf_modulo,
+             cov_wrap_large_top,
+             EDGE_WRAP_MIN
              ));
     endtask
 
@@ -2281,6 +2590,7 @@ module tb_quad_enc #(
     end
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("edge_values=%d", edge_values));
     $display("tb_quad_enc: case %s, NUM_AXES %0d", case_name, NUM_AXES);
     case (case_name)
       "regs": bench.case_regs();
@@ -2289,6 +2599,7 @@ module tb_quad_enc #(
       "filter_long": bench.case_filter(1);
       "rate": bench.case_rate();
       "events": bench.case_events();
+      "wrap_edges": bench.case_wrap_edges();
       "index": bench.case_index();
       "compare": bench.case_compare();
       "stall_snap": bench.case_stall_snap();
@@ -2308,6 +2619,10 @@ module tb_quad_enc #(
     $display(
         "tb_quad_enc: model events: %0d steps, %0d illegal, %0d index, %0d matches, %0d snapshots, %0d resets",
         cov_steps, cov_illegal, cov_index, cov_match, cov_snapshot, reset_count);
+    $display(
+        "tb_quad_enc: model wraps: linear %0d OVF %0d UNF, modulo %0d OVF %0d UNF (%0d at TOP >= 0x%08x)",
+        cov_ovf_linear, cov_unf_linear, cov_ovf_modulo, cov_unf_modulo, cov_wrap_large_top,
+        LARGE_TOP);
     if (apb_count == 0 || cycle_checks == 0) fail("nothing was checked");
     if (error_count == 0) $display("PASS tb_quad_enc %s", case_name);
     else $display("FAIL tb_quad_enc %s: %0d errors", case_name, error_count);

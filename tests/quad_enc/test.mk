@@ -14,8 +14,9 @@ $(1).seed    := $(3)
 $(1).timeout := $(4)
 endef
 
-QE_TESTS := qe_regs qe_motion qe_filter qe_rate qe_events qe_index qe_compare qe_stall_snap \
-            qe_random_s1 qe_random_s2 qe_axes1 qe_axes8 qe_reset1 qe_reset1_first
+QE_TESTS := qe_regs qe_motion qe_filter qe_rate qe_events qe_wrap_edges qe_index qe_compare \
+            qe_stall_snap qe_random_s1 qe_random_s2 qe_random_edges qe_axes1 qe_axes8 qe_reset1 \
+            qe_reset1_first
 TESTS       += $(QE_TESTS)
 BLOCK_TESTS += $(QE_TESTS)
 
@@ -24,11 +25,15 @@ $(eval $(call QE_TEST,qe_motion,motion,11,120))
 $(eval $(call QE_TEST,qe_filter,filter,13,120))
 $(eval $(call QE_TEST,qe_rate,rate,17,120))
 $(eval $(call QE_TEST,qe_events,events,19,120))
+$(eval $(call QE_TEST,qe_wrap_edges,wrap_edges,47,120))
 $(eval $(call QE_TEST,qe_index,index,23,120))
 $(eval $(call QE_TEST,qe_compare,compare,29,120))
 $(eval $(call QE_TEST,qe_stall_snap,stall_snap,31,120))
 $(eval $(call QE_TEST,qe_random_s1,random,41,120,,+ops=100000))
 $(eval $(call QE_TEST,qe_random_s2,random,42,120,,+ops=100000))
+# PRESET, CMP0, CMP1 and CPR drawn near the position limits, so that LOADs put the random
+# motion across the linear and modulo wraps (section 4.4)
+$(eval $(call QE_TEST,qe_random_edges,random,48,120,,+ops=200000 +edge_values=1))
 $(eval $(call QE_TEST,qe_axes1,smoke,43,120,-GNUM_AXES=1,+ops=5000))
 $(eval $(call QE_TEST,qe_axes8,smoke,44,120,-GNUM_AXES=8,+ops=5000))
 # Hard resets one clock long: while the axes count (drawn clocks), on every edge of a pending

@@ -133,7 +133,7 @@ and have not been run.
 |---|---|---|---|
 | `uart_stream` | 23 unit tests against a host model (UART with a +-2 % baud knob, CTS/RTS, packet decoder with its own CRC) and an APB source model with random waits, PSLVERR and no-answer injection, among them a source-register write one clock before, on and after a request's take clock for every request source against a second source (`us_race_*`), one-clock hard resets mid-character, mid-packet, mid-command and mid-transfer and as the first reset (`us_reset1`, `us_reset1_first`), CMD_CFG.GAP written while a frame waits, below, at and above the count reached, clock by clock and at random, and a gap drop met by CMD_EN 0 or a soft reset (`us_gap_lower`, `us_gap_random`, `us_gap_held`); `us_system`: loran_delay measures an impulse pair and uart_stream dumps it, decoded and compared with the reference model (2048 of 2048 pairs, lag -41); `sync_fifo_d2`, `_d16`, `_d128` for the shared FIFO. `make us-long`: CMD_COUNT saturation and 1500 random iterations (PASS: 21 checks over 10,488,575 clocks, 104,679 checks over 15,767,192 clocks) | us_apb_master, us_tx, us_rx, sync_fifo | full dump at 3 Mbaud with CTS asserted: no idle bit time (largest start-to-start excess 0.125 clocks over 4185 gaps), `make run-us_throughput`; baud error under 1 % at 115200, 921600 and 3 Mbaud (3 Mbaud -0.10 %), `make run-us_baud`; 6943 cells, 0.121 mm2, `make synth BLOCK=uart_stream`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=uart_stream` |
 | `pdm_rx` | 37 cases against a cycle-accurate reference model and a stereo microphone model driving after each edge with a programmable delay, stimulus from a second-order sigma-delta modulator in NumPy (`tests/pdm_rx/gen_pdm_cases.py`; NTF zeros placed for the band): bit-exact stream and FIFO at the default, the 48 kHz-class (DIV 12, R 43, D 2, 4.1667 MHz PDM clock) and the DIV 16 / R 32 / D 2 settings with one and two lines, registers, restarts and changes on the fly between the settings, reset in operation, one-clock resets after full-scale sets and at drawn phases of the chain and as the first reset, FIFO overrun and depth 32, pushes on a FIFO flush, sets on a restart or stop edge, the MUTED edge clock for clock, stuck data lines, channel enables, tones, sweep, silence, DC and overload, random settings on two seeds; SNR and filter response from the block's output and the coefficient tables (`tests/pdm_rx/pdm_measure.py`). `make pdm-long`: 300 and 200 random settings (PASS) | pdm_cadence, pdm_cadence_k48, pdm_cadence_small, pdm_cadence_l2, pdm_cadence_gen, sync_fifo | SNR (target 80 dB, 1 kHz at -6 dBFS, 20 Hz to 0.4 fs_out): 80.11 / 80.24 dB at the default (GAIN 5; the modulator alone 80.16 / 80.55), `make run-pdm_snr_default`; 83.91 / 84.31 dB at the 48 kHz class (the modulator alone 84.67 / 84.79), `make run-pdm_snr_k48_r43`; passband ripple (target +-0.5 dB) -0.419 .. +0.018 dB (default) and -0.438 .. +0.072 dB (48 kHz class); at the 48 kHz class 60.23 dB from 0.6 fs_out up to the PDM Nyquist frequency, FIR images included (target 60), and 60.62 dB for the worst band folding onto the passband (target 60); 18.03 dB folding at the default (a figure), all `make run-pdm_response`; 32,779 cells, 0.526 mm2 at NUM_LINES 1, `make synth BLOCK=pdm_rx`; worst setup slack +9.00 ns at the slow corner with ideal clocks, `make floorplan BLOCK=pdm_rx` |
-| `quad_enc` | 14 cases against a cycle-accurate reference model and an encoder model counting from the ideal motion: motion profiles, filter widths, count rate, events, index, compare, stall and snapshot, one-clock resets while counting and on every edge of a pending snapshot and compare and as the first reset, two random seeds, NUM_AXES 1 and 8. `make qe-long`: 3 M random operations, the filter at N = 255, PRESCALE = 65535 | qe_count, qe_cmp, qe_apb | count rate without loss at the shortest filter: 50 M counts/s from inputs synchronous to the clock, 25 M counts/s (edges 40 ns apart) from asynchronous pins, `make run-qe_rate`; filter pass and reject widths equal the specification's formulas for nine settings, `make run-qe_filter`; 17,032 cells, 0.249 mm2, `make synth BLOCK=quad_enc`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=quad_enc` |
+| `quad_enc` | 16 cases against a cycle-accurate reference model and an encoder model counting from the ideal motion: motion profiles, filter widths, count rate, events, the wrap flags count by count at both linear limits and the modulo range ends, index, compare, stall and snapshot, one-clock resets while counting and on every edge of a pending snapshot and compare and as the first reset, two random seeds and a third with values near the position limits, NUM_AXES 1 and 8. `make qe-long`: 3 M random operations, the filter at N = 255, PRESCALE = 65535 | qe_count, qe_cmp, qe_apb | count rate without loss at the shortest filter: 50 M counts/s from inputs synchronous to the clock, 25 M counts/s (edges 40 ns apart) from asynchronous pins, `make run-qe_rate`; filter pass and reject widths equal the specification's formulas for nine settings, `make run-qe_filter`; 17,032 cells, 0.249 mm2, `make synth BLOCK=quad_enc`; worst setup slack +9.43 ns at the slow corner with ideal clocks, `make floorplan BLOCK=quad_enc` |
 | `dotmatrix` | 24 cases against a cycle-accurate reference model and a board model that rebuilds each frame from the pins: every formatting mode over every lag -146..+146 against an independent formatter (`tests/dotmatrix/gen_fmt_cases.py`), speeds of sound, flags, font, scrolling, pixel mode, brightness, timing, underrun, reset, one-clock resets while scanning, scrolling, formatting and with swaps pending and as the first reset, two random seeds, COLS 8, 50 and 256. `make dm-long`: 200,000 random operations (PASS: 10,760,058 clocks, 170,868 APB transfers, 1119 frames) | dm_scan_rows, dm_scan_latch, dm_buffers | refresh at the defaults 1000.96 frames/s (target at least 100), `make run-dm_basic`; 65 brightness levels (target at least 64), `make run-dm_bright`; 15,751 cells, 0.235 mm2, `make synth BLOCK=dotmatrix`; worst setup slack +10.58 ns at the slow corner with ideal clocks, `make floorplan BLOCK=dotmatrix` |
 | `loran_delay4` | 15 top-level tests against a NumPy reference model written from the specification (`tests/loran_delay4/ld4_model.py`) with four serial-ADC models: impulses with integer delays of both signs and different delays per pair, fractional delays made by band-limited interpolation, delays of -146 and +146, clipping, silence and a tone by software trigger, hard and soft resets mid-frame, aborts on every clock around the trigger, the last sweep and the interpolation, every PSLVERR rule, a locked-register write back to back with ARM, ABORT and SOFT_RESET, STATUS polled back to back across publishes and measurement ends, ABORTs meeting the publish, one-clock hard resets in the sweeps, around the interpolation and the publish, in a readback wait state and as the first reset, each with every pin and register checked against its reset value, and a statistics run of noisy impulses (24 pairs at SAMPLE_DIV 768); 9 unit tests: `ld4_interp` against the model (every degenerate case, both roundings' ties, abort and soft reset on every clock of a run, 20000 random runs, NS_PER_SAMPLE 22720 and 15360), `ld4_regs`, and adc_if, trig, capbuf and corr at four channels and three pairs | ld4_corr_sweep, ld4_interp_div | first write-back 7 clocks after the sample strobe (target under 16) for all three pairs, 293 consecutive write-backs in every sweep, results published 71 clocks after the last write-back (target at most 80), `make run-ld4_top_impulse`; start period 1136 clocks in all 4313 periods across resets (target exactly 1136), `make run-ld4_top_resets`; integer lag equal to the model's in 24 of 24 pairs (target 95 %), interpolated lag and correlation values bit for bit in every case, all `ld4_top_*` tests; interpolated-lag error against the true fractional delay RMS 0.035 / worst 0.064 samples for clean impulses (`make run-ld4_top_frac`), RMS 0.087 / worst 0.205 samples for noisy ones (`make run-ld4_top_stats`), figures; divider exactly 17 clocks a pair, `make formal-ld4_interp_div`; 20,047 cells, 0.317 mm2 of cells and 0.601 mm2 of seven SRAM macros, `make synth BLOCK=loran_delay4`; worst setup slack +9.43 ns at the slow corner with ideal clocks at the floorplan stage |
 
