@@ -1626,6 +1626,21 @@ module tb_quad_enc #(
     // limits and the modulo range ends, and walks across the linear limits, on the first and
     // the last axis; after every count POS, AX_IRQ_STATUS and irq against the POS_STEP table
     // (section 4.4) and the OVF/UNF causes (section 5.3).
+    // One single count of the wrap-flag case: the LOAD of its start first where load is set,
+    // its direction (+1 up, -1 down), the mode and CPR it runs in, and its name in messages.
+    typedef struct {
+      bit        load;
+      bit [31:0] start;
+      int        dir;
+      bit        modulo;
+      bit [31:0] cpr;
+      string     what;
+    } wrap_count_t;
+
+    function automatic string direction_name(input int direction);
+      return (direction > 0) ? "up" : "down";
+    endfunction
+
     task automatic case_wrap_edges();
       // counts per axis, planned from the table: 8 linear starts both ways, walks of 8 + 8 and
       // 4 + 4 counts, and 3 + 4 + 6 + 6 modulo starts both ways (CPR 1, 2, 5, 2^31)
@@ -1653,16 +1668,10 @@ module tb_quad_enc #(
       bit [31:0] walk_starts[4] = '{32'h7FFF_FFFB, 32'h8000_0004, 32'h8000_0001, 32'h7FFF_FFFE};
       int walk_dirs[4] = '{1, -1, -1, 1};
       int walk_lengths[4] = '{8, 8, 4, 4};
-      string up_name = "up";
-      string down_name = "down";
       bit [31:0] modulo_cprs[4] = '{32'd1, 32'd2, 32'd5, 32'h8000_0000};
-      // the plan: one entry per count, LOAD of its start first where plan_load is set
-      bit plan_load[$];
-      bit [31:0] plan_start[$];
-      int plan_dir[$];
-      bit plan_modulo[$];
-      bit [31:0] plan_cpr[$];
-      string plan_what[$];
+      // the plan: one entry per count, LOAD of its start first where load is set
+      wrap_count_t plan[$];
+      string label;
       int axes[$];
       bit [31:0] pos;
       bit [31:0] top;
@@ -1680,31 +1689,17 @@ module tb_quad_enc #(
 
       foreach (linear_starts[i]) begin
         for (int direction = 1; direction >= -1; direction -= 2) begin
-          plan_load.push_back(1);
-          plan_start.push_back(linear_starts[i]);
-          plan_dir.push_back(direction);
-          plan_modulo.push_back(0);
-          plan_cpr.push_back(`QE_RST_CPR);
-          plan_what.push_back(
-              $sformatf(
-              "linear from 0x%08x %s", linear_starts[i], direction > 0 ? up_name : down_name));
+          label = $sformatf("linear from 0x%08x %s", linear_starts[i], direction_name(direction));
+          plan.push_back('{1, linear_starts[i], direction, 0, `QE_RST_CPR, label});
         end
       end
       // walks: eight counts up through 0x7FFFFFFF and down through 0x80000000, then four each
       // way across the same limit in the other sense
       foreach (walk_starts[w]) begin
         for (int count = 1; count <= walk_lengths[w]; count++) begin
-          plan_load.push_back(count == 1);
-          plan_start.push_back(walk_starts[w]);
-          plan_dir.push_back(walk_dirs[w]);
-          plan_modulo.push_back(0);
-          plan_cpr.push_back(`QE_RST_CPR);
-          plan_what.push_back($sformatf(
-                              "walk from 0x%08x, count %0d %s",
-                              walk_starts[w],
-                              count,
-                              walk_dirs[w] > 0 ? up_name : down_name
-                              ));
+          label = $sformatf("walk from 0x%08x, count %0d %s", walk_starts[w], count,
+                            direction_name(walk_dirs[w]));
+          plan.push_back('{count == 1, walk_starts[w], walk_dirs[w], 0, `QE_RST_CPR, label});
         end
       end
       // modulo: TOP-1, TOP, TOP+1 (out of range), 0, 1 and 0xFFFFFFFF, each once
@@ -1719,17 +1714,9 @@ module tb_quad_enc #(
         end
         foreach (starts[i]) begin
           for (int direction = 1; direction >= -1; direction -= 2) begin
-            plan_load.push_back(1);
-            plan_start.push_back(starts[i]);
-            plan_dir.push_back(direction);
-            plan_modulo.push_back(1);
-            plan_cpr.push_back(modulo_cprs[c]);
-            plan_what.push_back($sformatf(
-                                "modulo CPR 0x%08x from 0x%08x %s",
-                                modulo_cprs[c],
-                                starts[i],
-                                direction > 0 ? up_name : down_name
-                                ));
+            label = $sformatf("modulo CPR 0x%08x from 0x%08x ", modulo_cprs[c], starts[i]);
+            label = {label, direction_name(direction)};
+            plan.push_back('{1, starts[i], direction, 1, modulo_cprs[c], label});
           end
         end
       end
@@ -1757,18 +1744,18 @@ module tb_quad_enc #(
         mode_modulo = 0;
         mode_cpr = `QE_RST_CPR;
         pos = 0;
-        foreach (plan_dir[i]) begin
+        foreach (plan[i]) begin
           string what;
-          what = $sformatf("axis %0d, %s", n, plan_what[i]);
-          if (plan_modulo[i] != mode_modulo || plan_cpr[i] != mode_cpr) begin
-            set_cpr(n, plan_cpr[i]);
-            set_axis(n, 1, 1, 0, plan_modulo[i]);
-            mode_modulo = plan_modulo[i];
-            mode_cpr = plan_cpr[i];
+          what = $sformatf("axis %0d, %s", n, plan[i].what);
+          if (plan[i].modulo != mode_modulo || plan[i].cpr != mode_cpr) begin
+            set_cpr(n, plan[i].cpr);
+            set_axis(n, 1, 1, 0, plan[i].modulo);
+            mode_modulo = plan[i].modulo;
+            mode_cpr = plan[i].cpr;
           end
-          if (plan_load[i]) begin
-            load_pos(n, plan_start[i]);
-            pos = plan_start[i];
+          if (plan[i].load) begin
+            load_pos(n, plan[i].start);
+            pos = plan[i].start;
           end
           clear_axis_irq(n);
           expect_reg(ax_addr(n, `QE_AX_IRQ_STATUS), 0, {what, ", before the count"});
@@ -1778,17 +1765,17 @@ module tb_quad_enc #(
           ovf = 0;
           unf = 0;
           if (!mode_modulo) begin
-            pos_next = pos + 32'(plan_dir[i]);
-            ovf = (plan_dir[i] > 0 && pos == 32'h7FFF_FFFF);
-            unf = (plan_dir[i] < 0 && pos == 32'h8000_0000);
-          end else if (plan_dir[i] > 0) begin
+            pos_next = pos + 32'(plan[i].dir);
+            ovf = (plan[i].dir > 0 && pos == 32'h7FFF_FFFF);
+            unf = (plan[i].dir < 0 && pos == 32'h8000_0000);
+          end else if (plan[i].dir > 0) begin
             ovf = (pos >= top);
             pos_next = ovf ? 32'd0 : pos + 32'd1;
           end else begin
             unf = (pos == 0 || pos > top);
             pos_next = unf ? top : pos - 32'd1;
           end
-          move_sync(n, plan_dir[i], 1);
+          move_sync(n, plan[i].dir, 1);
           for (int clk_count = 1; clk_count <= WATCH_CLOCKS; clk_count++) begin
             @(negedge clk);
             if (irq !== ((ovf || unf) && clk_count >= IRQ_RISE_CLOCKS))
