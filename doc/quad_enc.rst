@@ -598,15 +598,16 @@ signals, and converts it to pin waveforms itself.
 =================  ==========================================================================
 checker            properties
 =================  ==========================================================================
-qe_axis_chk        a filtered level changes only the cycle after a sample tick; a step is
-                   one changed channel of the filtered sample and an illegal transition two;
-                   a step follows a tick and never comes with an illegal transition; POS is
-                   held, moves to POS_STEP, or is set by CLEAR, LOAD or an index reset; the
-                   OVF and UNF events exactly in the cycle of a step that sets POS and wraps
-                   (section 4.4, linear and modulo), never otherwise; a match only the cycle
-                   after a crossing step onto the enabled value, and every such step gives
-                   one; no two matches of one compare on consecutive cycles (except section
-                   4.6's cases); ``cmp_out`` the registered OR
+qe_axis_chk        a filtered level changes only the cycle after a sample tick; a step is one
+                   changed channel of the filtered sample and an illegal transition two; a
+                   step follows a tick and never comes with an illegal transition; POS is
+                   held, moves to POS_STEP, or is set by CLEAR, LOAD or an index reset; TOP
+                   is CPR - 1 and the negated CPR -CPR in every cycle; the OVF and UNF events
+                   exactly in the cycle of a step that sets POS and wraps (section 4.4,
+                   linear and modulo), never otherwise; a match only the cycle after a
+                   crossing step onto the enabled value, and every such step gives one; no
+                   two matches of one compare on consecutive cycles (except section 4.6's
+                   cases); ``cmp_out`` the registered OR
 qe_filter_chk      the output changes only the cycle after a tick, to the level sampled on
                    it, after FILTER_LEN samples; nothing changes without a tick; the count
                    stays below FILTER_LEN and restarts on a sample at the output level
@@ -632,7 +633,8 @@ qe_count       on one axis with free pins, ticks, configuration and commands: a 
                sample, an illegal transition two, never both; POS is held, moves by one
                count (POS_STEP), or is set by CLEAR, LOAD or an index reset; POS never
                changes on an illegal transition otherwise; the OVF and UNF events exactly
-               with a step that sets POS and wraps (section 4.4), never otherwise
+               with a step that sets POS and wraps (section 4.4), never otherwise, with the
+               index reset taken from the index event and IDX_MODE as section 4.5 gives it
 qe_cmp         one match (and one ``cmp_out`` pulse) per crossing: a match exactly when the
                previous cycle's step landed on the enabled compare value, never on two
                consecutive cycles for one unchanged compare (CPR = 1 in modulo mode

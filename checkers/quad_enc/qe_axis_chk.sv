@@ -9,7 +9,9 @@ module qe_axis_chk (
     input logic        rst_n,
     input logic        sample_tick,
     input logic [31:0] ax_ctrl,
+    input logic [31:0] cpr,
     input logic [31:0] cpr_top,
+    input logic [31:0] cpr_neg,
     input logic [31:0] preset,
     input logic [31:0] cmp0,
     input logic [31:0] cmp1,
@@ -139,6 +141,16 @@ module qe_axis_chk (
       preset
   ))
   else $error("qe_axis: LOAD did not set PRESET");
+
+  // The derived CPR values the rules here and the index check rest on: TOP = CPR - 1
+  // (section 4.4) and -CPR (section 4.5), in force in the same cycle as CPR.
+  a_cpr_top :
+  assert property (@(posedge clk) disable iff (!rst_n) cpr_top == cpr - 32'd1)
+  else $error("qe_axis: TOP is not CPR - 1");
+
+  a_cpr_neg :
+  assert property (@(posedge clk) disable iff (!rst_n) cpr_neg == 32'd0 - cpr)
+  else $error("qe_axis: the negated CPR is not -CPR");
 
   // Wrap flags: the OVF and UNF events (AX_IRQ_STATUS set at the next edge) come exactly in
   // the cycle of a wrapping step.

@@ -1,5 +1,6 @@
 # qe_count: the position moves by at most one count per filtered sample and never on an
-# illegal transition, except by a command or an index reset (one qe_axis, inputs free).
+# illegal transition, except by a command or an index reset; OVF and UNF exactly with a
+# wrapping step (one qe_axis, inputs free).
 [options]
 mode prove
 depth 4

@@ -84,7 +84,7 @@ module qe_count_formal (
   localparam [31:0] POS_MIN = 32'h8000_0000;
 
   // Observed levels: the filtered A and B (AX_STATUS bits), the decoder's step and illegal
-  // flags, and the position unit's index reset decision.
+  // flags; the index reset decided from the index event as section 4.5 gives it.
   wire        filt_a = status[`QE_AX_STATUS_A];
   wire        filt_b = status[`QE_AX_STATUS_B];
   wire        enable = ax_ctrl[`QE_AX_CTRL_ENABLE];
@@ -92,7 +92,10 @@ module qe_count_formal (
   wire        step = dut.step;
   wire        step_up = dut.step_up;
   wire        illegal = dut.illegal;
-  wire        index_reset = dut.u_position.index_reset;
+  wire [ 1:0] idx_mode = ax_ctrl[`QE_AX_CTRL_IDX_MODE_MSB:`QE_AX_CTRL_IDX_MODE_LSB];
+  wire        reset_every = idx_mode == `QE_IDX_MODE_EVERY;
+  wire        reset_first = (idx_mode == `QE_IDX_MODE_FIRST) & ~idx_seen;
+  wire        index_reset = events[`QE_AX_IRQ_INDEX] & (reset_every | reset_first);
   wire        command = cmd_clear | cmd_load;
   wire        ev_ovf = events[`QE_AX_IRQ_OVF];
   wire        ev_unf = events[`QE_AX_IRQ_UNF];

@@ -29,7 +29,7 @@ access mixes a read and a write, that A_DLY is high and that BIST is off.
 | us_apb_master | uart_stream APB master | setup then access, controls stable until completion or timeout, PSTRB 0 and PWDATA 0 on reads, timeout after exactly TIMEOUT + 1 waiting clocks, one completion per request, completion and error reports matching the bus | slave answers free | smtbmc yices, k-induction | proven (under 10 s) |
 | us_tx | uart_stream transmitter | one byte on the line at a time: a pop only on a tick, idle or at the end of a character; 16 ticks a bit; the line carries the frame latched at the pop; idle high | FIFO and ticks free | smtbmc yices, k-induction | proven (under 10 s) |
 | us_rx | uart_stream receiver | the receiver rules of doc/uart_stream.rst section 5.2 against a model, every entry and flag clock by clock | line free, LINE_CFG changes only with a restart | smtbmc yices, k-induction | proven (under 10 s) |
-| qe_count | quad_enc axis | POS changes by at most one count (POS_STEP) per filtered sample unless a command or an index reset acts; a step needs a sample tick; never a count on an illegal transition | one axis, pins, ticks and configuration free | smtbmc yices, k-induction | proven (about 1 s) |
+| qe_count | quad_enc axis | POS changes by at most one count (POS_STEP) per filtered sample unless a command or an index reset acts; a step needs a sample tick; never a count on an illegal transition; OVF and UNF exactly with a step that sets POS and wraps (linear or modulo), the index reset taken from the index event as the page gives it | one axis, pins, ticks and configuration free | smtbmc yices, k-induction | proven (about 1 s) |
 | qe_cmp | quad_enc axis | one compare match and one `cmp_out` pulse per crossing: a match exactly when the previous step landed on the enabled compare value; `cmp_out` the registered OR | as qe_count | smtbmc yices, k-induction | proven (about 1 s) |
 | qe_apb | quad_enc | PSLVERR exactly on the rules of doc/quad_enc.rst section 5.4; no wait state; PRDATA 0 on writes and errors | NUM_AXES 2, APB4 master rules | smtbmc yices, k-induction | proven (about 2 s) |
 | ld4_corr_sweep | corr at NUM_PAIRS 3, SRAM wrappers | corr's sweep properties (row corr) for the 80-bit lag word of the three pairs; both macros of a bank on the same request, address and write enable; a write stores the whole lag word with zero padding; never both banks written on one clock | as corr; the macros are blackboxes cut into free outputs | smtbmc yices, k-induction, depth 4 | proven (about 2 s) |
