@@ -568,12 +568,17 @@ signals, and converts it to pin waveforms itself.
   beside 0x7FFFFFFF, 0x80000000 and 0, walks of single counts across both linear limits,
   and modulo counts from TOP - 1, TOP, TOP + 1, 0, 1 and 0xFFFFFFFF for CPR 1, 2, 5 and
   2^31, on the first and the last axis; after every count POS and AX_IRQ_STATUS read
-  exactly and ``irq`` watched clock by clock with OVF and UNF enabled.
+  exactly and ``irq`` watched clock by clock with OVF and UNF enabled. Then, on the same
+  axes, counts whose step falls in the very cycle of an AX_CMD CLEAR, an AX_CMD LOAD or an
+  index reset (IDX_MODE every index), from linear 0x7FFFFFFF up, 0x80000000 down, modulo TOP
+  up and 0 down and from the start beside each: POS from the command or the reset, no OVF
+  or UNF, INDEX for the index reset, DIR of the step; the model's events show that step and
+  command fell in one cycle, and a count that misses fails.
 - Random traffic near the limits (``qe_random_edges``, ``+edge_values=1``): PRESET, CMP0
-  and CMP1 drawn mostly within 30 counts of 0x7FFFFFFF, 0x80000000 and 0, CPR now and
-  then 2^31 - 1 or 2^31, extra LOADs and OVF/UNF mostly enabled; the run fails with fewer
-  than 20 model wraps of each kind (linear OVF, linear UNF, modulo OVF, modulo UNF, modulo
-  at TOP >= 2^31 - 2).
+  and CMP1 drawn mostly within 30 counts of 0x7FFFFFFF, 0x80000000 and 0xFFFFFFFF, CPR now
+  and then 2^31 - 1 or 2^31, extra LOADs, OVF/UNF mostly enabled and IRQ_ENABLE mostly
+  every axis without SNAP and SPEED; the run fails with fewer than 20 model wraps of each
+  kind (linear OVF, linear UNF, modulo OVF, modulo UNF, modulo at TOP >= 2^31 - 2).
 - Index: pulses of several widths and quadrants, qualified and not; the three IDX_MODE
   settings with IDX_SEEN re-arm; index check with right and wrong CPR and a reversal.
 - Compare: crossings both ways, dwell on the value, both compares on one value, LOAD onto

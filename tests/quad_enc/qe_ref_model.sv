@@ -91,6 +91,11 @@ class qe_ref_model #(
   bit unf_seen[NAXES];
   bit wrap_modulo[NAXES];
   bit [31:0] wrap_top[NAXES];
+  // AX_CMD CLEAR and LOAD writes and index resets of the last modelled cycle (the first rows
+  // of section 4.4), so that a bench can show that one fell in the cycle of a step.
+  bit clear_seen[NAXES];
+  bit load_seen[NAXES];
+  bit idx_reset_seen[NAXES];
 
   function new();
     reset();
@@ -118,6 +123,9 @@ class qe_ref_model #(
       unf_seen[n] = 0;
       wrap_modulo[n] = 0;
       wrap_top[n] = 0;
+      clear_seen[n] = 0;
+      load_seen[n] = 0;
+      idx_reset_seen[n] = 0;
     end
     snapshot_seen = 0;
   endfunction
@@ -523,6 +531,9 @@ class qe_ref_model #(
       unf_seen[n] = row_step && wrap && !up;
       wrap_modulo[n] = modulo;
       wrap_top[n] = top;
+      clear_seen[n] = cmd_clear;
+      load_seen[n] = cmd_load;
+      idx_reset_seen[n] = idx_reset;
       ac[n] = x;
     end
     gc = g;

@@ -162,6 +162,10 @@ module tb_quad_enc #(
   // that each task is compiled once rather than inlined at every call.
   class qe_bench;
 
+    // The linear limits of the signed 32-bit position, where a count wraps (section 4.4).
+    localparam bit [31:0] POS_MAX = 32'h7FFF_FFFF;
+    localparam bit [31:0] POS_MIN = 32'h8000_0000;
+
     // ---------------------------------------------------------------------------------------
     // APB4 master: setup on one falling edge, access on the next; the transfer completes at the
     // rising edge after that (PREADY is always high). last = 0 starts the next transfer back to
@@ -833,8 +837,9 @@ module tb_quad_enc #(
     endfunction
 
     // +edge_values=1: PRESET, CMP0 and CMP1 mostly within EDGE_SPAN counts of 0x7FFFFFFF (the
-    // linear up limit, the TOP of a CPR of 2^31), 0x80000000 (the linear down limit) or 0
-    // (the modulo down wrap), so that a LOAD puts the random motion across a wrap.
+    // linear up limit, the TOP of a CPR of 2^31), 0x80000000 (the linear down limit) or
+    // 0xFFFFFFFF (-1, beside the modulo down wrap at 0), so that a LOAD puts the random motion
+    // across a wrap.
     localparam int EDGE_SPAN = 30;
     function automatic bit [31:0] edge_value(input bit [31:0] data);
       bit [31:0] offset;
@@ -843,8 +848,8 @@ module tb_quad_enc #(
           0, 9
       ))
         0, 1: return small_value(data);
-        2, 3, 4: return 32'h7FFF_FFFF + offset;
-        5, 6, 7: return 32'h8000_0000 + offset;
+        2, 3, 4: return POS_MAX + offset;
+        5, 6, 7: return POS_MIN + offset;
         default: return 32'hFFFF_FFFF + offset;
       endcase
     endfunction
@@ -1622,10 +1627,6 @@ module tb_quad_enc #(
     endtask
 
     // ---------------------------------------------------------------------------------------
-    // Case: the wrap flags count by count. Single counts from loads at and beside the linear
-    // limits and the modulo range ends, and walks across the linear limits, on the first and
-    // the last axis; after every count POS, AX_IRQ_STATUS and irq against the POS_STEP table
-    // (section 4.4) and the OVF/UNF causes (section 5.3).
     // One single count of the wrap-flag case: the LOAD of its start first where load is set,
     // its direction (+1 up, -1 down), the mode and CPR it runs in, and its name in messages.
     typedef struct {
@@ -1641,6 +1642,11 @@ module tb_quad_enc #(
       return (direction > 0) ? "up" : "down";
     endfunction
 
+    // Case: the wrap flags count by count. Single counts from loads at and beside the linear
+    // limits and the modulo range ends, and walks across the linear limits, on the first and
+    // the last axis; after every count POS, AX_IRQ_STATUS and irq against the POS_STEP table
+    // (section 4.4) and the OVF/UNF causes (section 5.3); then counts that a CLEAR, a LOAD or
+    // an index reset in the step's cycle replaces, with no wrap flag.
     task automatic case_wrap_edges();
       // counts per axis, planned from the table: 8 linear starts both ways, walks of 8 + 8 and
       // 4 + 4 counts, and 3 + 4 + 6 + 6 modulo starts both ways (CPR 1, 2, 5, 2^31)
@@ -1654,6 +1660,7 @@ module tb_quad_enc #(
       // a pin driven in cycle k gives the step in cycle k+3 (synchronizer, filter N = 1) and
       // irq from cycle k+5 (cause at edge k+4, then the irq flop)
       localparam int IRQ_RISE_CLOCKS = 5;
+      // and irq watched two clocks past its rise, to see it stay high
       localparam int WATCH_CLOCKS = 7;
       bit [31:0] linear_starts[LINEAR_STARTS] = '{
           32'h7FFF_FFFD,
@@ -1693,8 +1700,9 @@ module tb_quad_enc #(
           plan.push_back('{1, linear_starts[i], direction, 0, `QE_RST_CPR, label});
         end
       end
-      // walks: eight counts up through 0x7FFFFFFF and down through 0x80000000, then four each
-      // way across the same limit in the other sense
+      // walks: eight counts up through 0x7FFFFFFF and down through 0x80000000, each wrapping
+      // on its fifth count, then four each way from a LOAD beside the limit, wrapping on the
+      // second count, so that the flag's count is not always the same after a LOAD
       foreach (walk_starts[w]) begin
         for (int count = 1; count <= walk_lengths[w]; count++) begin
           label = $sformatf("walk from 0x%08x, count %0d %s", walk_starts[w], count,
@@ -1766,8 +1774,8 @@ module tb_quad_enc #(
           unf = 0;
           if (!mode_modulo) begin
             pos_next = pos + 32'(plan[i].dir);
-            ovf = (plan[i].dir > 0 && pos == 32'h7FFF_FFFF);
-            unf = (plan[i].dir < 0 && pos == 32'h8000_0000);
+            ovf = (plan[i].dir > 0 && pos == POS_MAX);
+            unf = (plan[i].dir < 0 && pos == POS_MIN);
           end else if (plan[i].dir > 0) begin
             ovf = (pos >= top);
             pos_next = ovf ? 32'd0 : pos + 32'd1;
@@ -1808,6 +1816,235 @@ module tb_quad_enc #(
       if (cov_steps - steps_before != longint'(counts_run))
         fail($sformatf(
              "the model saw %0d steps for %0d counts", cov_steps - steps_before, counts_run));
+      wrap_replaced_counts();
+    endtask
+
+    // Second part of the wrap-flag case: single counts whose step falls in the very cycle of
+    // an AX_CMD CLEAR, an AX_CMD LOAD or an index reset (IDX_MODE every index), which replace
+    // the count and give no wrap flag (section 4.4); each from a start that would wrap and, as
+    // a control, from the start beside it that would not. The reference model's events show
+    // that the step and the command or reset fell in one cycle; a miss fails the case.
+    typedef enum int {
+      REPLACE_CLEAR,
+      REPLACE_LOAD,
+      REPLACE_INDEX
+    } replace_kind_t;
+
+    typedef struct {
+      replace_kind_t kind;
+      bit [31:0]     start;
+      int            dir;
+      bit            modulo;
+      string         what;
+    } replace_count_t;
+
+    function automatic string replace_name(input replace_kind_t kind);
+      case (kind)
+        REPLACE_CLEAR: return "CLEAR";
+        REPLACE_LOAD: return "LOAD";
+        default: return "index reset";
+      endcase
+    endfunction
+
+    // The kind's event in the cycle the model last stepped (LOAD only where CLEAR is absent).
+    function automatic bit replace_seen(input int n, input replace_kind_t kind);
+      case (kind)
+        REPLACE_CLEAR: return model.clear_seen[n];
+        REPLACE_LOAD: return model.load_seen[n] && !model.clear_seen[n];
+        default: return model.idx_reset_seen[n];
+      endcase
+    endfunction
+
+    // Whether a step from pos wraps, from the POS_STEP table of section 4.4.
+    function automatic bit step_wraps(input bit [31:0] pos, input int direction, input bit modulo,
+                                      input bit [31:0] cpr);
+      bit [31:0] top;
+      top = cpr - 1;
+      if (!modulo) return (direction > 0) ? (pos == POS_MAX) : (pos == POS_MIN);
+      return (direction > 0) ? (pos >= top) : (pos == 0 || pos > top);
+    endfunction
+
+    task automatic wrap_replaced_counts();
+      // CPR of the modulo counts, and a PRESET that neither a count nor a reset gives
+      localparam bit [31:0] REPLACE_CPR = 32'd5;
+      localparam bit [31:0] MODULO_TOP = REPLACE_CPR - 1;
+      localparam bit [31:0] REPLACE_PRESET = 32'h2B5C_3E71;
+      // a pin edge at the falling clock edge of cycle k gives the step in cycle k+3; an APB
+      // transfer started after the falling edge of cycle k+1 has its setup phase in cycle k+2
+      // and its access phase, the write's cycle w, in cycle k+3
+      localparam int PIN_TO_STEP = 3;
+      localparam int SETUP_TO_ACCESS = 1;
+      localparam int CMD_START_NEGEDGES = PIN_TO_STEP - SETUP_TO_ACCESS - 1;
+      // the watch starts at the pin edge's falling edge and sees the modelled cycles k-1 ..
+      // k+WATCH_NEGEDGES-2; irq from the falling edge IRQ_RISE_CLOCKS later where INDEX (set
+      // at edge k+4) is the cause
+      localparam int WATCH_NEGEDGES = 10;
+      localparam int IRQ_RISE_CLOCKS = 5;
+      localparam bit [31:0] IRQ_CAUSES = (32'd1 << `QE_AX_IRQ_OVF) | (32'd1 << `QE_AX_IRQ_UNF) |
+          (32'd1 << `QE_AX_IRQ_INDEX);
+      // an index track one count wide, its next pulse far beyond the motion of a count
+      localparam int INDEX_REV = 1024;
+      // per axis: three kinds, four wrapping starts, each with its control
+      localparam int KINDS = 3;
+      localparam int WRAP_STARTS = 4;
+      localparam int WRAPPING_PER_AXIS = KINDS * WRAP_STARTS;
+      localparam int COINCIDENCES_PER_AXIS = 2 * WRAPPING_PER_AXIS;
+      // linear up, linear down, modulo up, modulo down
+      bit [31:0] wrap_starts[WRAP_STARTS] = '{POS_MAX, POS_MIN, MODULO_TOP, 32'd0};
+      bit [31:0] control_starts[WRAP_STARTS] = '{
+          32'h7FFF_FFFE,
+          32'h8000_0001,
+          MODULO_TOP - 1,
+          32'd1
+      };
+      int start_dirs[WRAP_STARTS] = '{1, -1, 1, -1};
+      bit start_modulo[WRAP_STARTS] = '{0, 0, 1, 1};
+      replace_count_t plan[$];
+      int axes[$];
+      string label;
+      bit [31:0] start;
+      bit [31:0] pos_expected;
+      bit [31:0] status_expected;
+      bit [31:0] status;
+      bit mode_modulo;
+      int mode_idx;
+      int idx_mode;
+      bit wraps;
+      int step_cycles;
+      int event_cycles;
+      int together_cycles;
+      int aligned_run;
+      int aligned_wrapping;
+
+      for (int kind = 0; kind < KINDS; kind++) begin
+        foreach (wrap_starts[s]) begin
+          for (int control = 0; control <= 1; control++) begin
+            start = control ? control_starts[s] : wrap_starts[s];
+            label = $sformatf("%s in the step's cycle, ", replace_name(replace_kind_t'(kind)));
+            if (start_modulo[s]) label = {label, $sformatf("modulo CPR %0d", REPLACE_CPR)};
+            else label = {label, "linear"};
+            label = {label, $sformatf(" from 0x%08x %s", start, direction_name(start_dirs[s]))};
+            if (control) label = {label, ", no wrap"};
+            plan.push_back('{replace_kind_t'(kind), start, start_dirs[s], start_modulo[s], label});
+          end
+        end
+      end
+
+      axes.push_back(0);
+      if (NUM_AXES > 1) axes.push_back(NUM_AXES - 1);
+      aligned_run = 0;
+      aligned_wrapping = 0;
+      foreach (axes[a]) begin
+        int n;
+        n = axes[a];
+        apb_write(ax_addr(n, `QE_AX_IRQ_ENABLE), IRQ_CAUSES);
+        apb_write(`QE_REG_IRQ_ENABLE, 32'd1 << n);
+        set_cpr(n, REPLACE_CPR);
+        set_axis(n, 1, 1);
+        mode_modulo = 0;
+        mode_idx = `QE_IDX_MODE_CAPTURE;
+        foreach (plan[i]) begin
+          string what;
+          string event_name;
+          what = $sformatf("axis %0d, %s", n, plan[i].what);
+          event_name = replace_name(plan[i].kind);
+          idx_mode = (plan[i].kind == REPLACE_INDEX) ? `QE_IDX_MODE_EVERY : `QE_IDX_MODE_CAPTURE;
+          if (plan[i].modulo != mode_modulo || idx_mode != mode_idx) begin
+            set_axis(n, 1, 1, 0, plan[i].modulo, idx_mode);
+            mode_modulo = plan[i].modulo;
+            mode_idx = idx_mode;
+          end
+          load_pos(n, plan[i].start);
+          if (plan[i].kind == REPLACE_LOAD) apb_write(ax_addr(n, `QE_AX_PRESET), REPLACE_PRESET);
+          if (plan[i].kind == REPLACE_INDEX) begin
+            // Z rises with the count's edge: both pass the same synchronizer and filter, so
+            // the qualified index rises in the step's cycle
+            enc[n].z_rev = INDEX_REV;
+            enc[n].z_width = 1;
+            enc[n].z_offset = int'(enc[n].phys) + plan[i].dir;
+            enc[n].update();
+            if (enc[n].z) fail($sformatf("%s: index track high before the count", what));
+          end
+          clear_axis_irq(n);
+          expect_reg(ax_addr(n, `QE_AX_IRQ_STATUS), 0, {what, ", before the count"});
+          if (irq !== 1'b0) fail($sformatf("%s: irq %b before the count", what, irq));
+          wraps = step_wraps(plan[i].start, plan[i].dir, plan[i].modulo, REPLACE_CPR);
+          step_cycles = 0;
+          event_cycles = 0;
+          together_cycles = 0;
+          fork
+            begin
+              @(negedge clk);
+              enc[n].move(plan[i].dir);
+              drive_pins(n);
+              if (plan[i].kind != REPLACE_INDEX) begin
+                repeat (CMD_START_NEGEDGES) @(negedge clk);
+                apb_write(ax_addr(n, `QE_AX_CMD),
+                          32'd1 << ((plan[i].kind == REPLACE_CLEAR) ? `QE_AX_CMD_CLEAR :
+                                                                      `QE_AX_CMD_LOAD));
+              end
+            end
+            begin
+              for (int watch = 0; watch < WATCH_NEGEDGES; watch++) begin
+                @(negedge clk);
+                step_cycles += int'(model.step_seen[n]);
+                event_cycles += int'(replace_seen(n, plan[i].kind));
+                together_cycles += int'(model.step_seen[n] && replace_seen(n, plan[i].kind));
+                if (irq !== (plan[i].kind == REPLACE_INDEX && watch >= IRQ_RISE_CLOCKS))
+                  fail($sformatf("%s: irq %b %0d clocks after the pin edge", what, irq, watch));
+              end
+            end
+          join
+          if (step_cycles != 1 || event_cycles != 1 || together_cycles != 1)
+            fail($sformatf(
+                 "%s: not aligned: %0d step cycles, %0d %s cycles, %0d with both",
+                 what,
+                 step_cycles,
+                 event_cycles,
+                 event_name,
+                 together_cycles
+                 ));
+          else begin
+            aligned_run++;
+            aligned_wrapping += int'(wraps);
+          end
+          // POS from the command or the reset; of the causes only INDEX, from the index event
+          // (section 5.3)
+          case (plan[i].kind)
+            REPLACE_LOAD: pos_expected = REPLACE_PRESET;
+            default: pos_expected = 32'd0;
+          endcase
+          status_expected = (plan[i].kind == REPLACE_INDEX) ? (32'd1 << `QE_AX_IRQ_INDEX) : 32'd0;
+          expect_reg(ax_addr(n, `QE_AX_POS), pos_expected, what);
+          expect_reg(ax_addr(n, `QE_AX_IRQ_STATUS), status_expected, what);
+          // the replaced step still sets DIR (section 4.4)
+          apb_read(ax_addr(n, `QE_AX_STATUS), status);
+          ideal_checks++;
+          if (status[`QE_AX_STATUS_DIR] !== (plan[i].dir > 0))
+            fail($sformatf("%s: DIR %b after the count", what, status[`QE_AX_STATUS_DIR]));
+          if (plan[i].kind == REPLACE_INDEX) begin
+            enc[n].z_rev = 0;
+            enc[n].update();
+            drive_pins(n);
+            settle(1, 0);
+          end
+        end
+        clear_axis_irq(n);
+        set_axis(n, 1, 1);
+      end
+      clocks(5);
+      $display(
+          "tb_quad_enc: wrap_edges: %0d counts replaced in their step's cycle by CLEAR, LOAD or an index reset, aligned (%0d from wrapping starts)",
+          aligned_run, aligned_wrapping);
+      if (aligned_run != COINCIDENCES_PER_AXIS * axes.size() ||
+          aligned_wrapping != WRAPPING_PER_AXIS * axes.size())
+        fail($sformatf(
+             "wrap_edges: %0d aligned coincidences (%0d from wrapping starts), planned %0d (%0d)",
+             aligned_run,
+             aligned_wrapping,
+             COINCIDENCES_PER_AXIS * axes.size(),
+             WRAPPING_PER_AXIS * axes.size()
+             ));
     endtask
 
     // ---------------------------------------------------------------------------------------
@@ -2578,7 +2815,8 @@ module tb_quad_enc #(
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("edge_values=%d", edge_values));
-    $display("tb_quad_enc: case %s, NUM_AXES %0d", case_name, NUM_AXES);
+    $display("tb_quad_enc: case %s, NUM_AXES %0d, edge values %0d", case_name, NUM_AXES,
+             edge_values);
     case (case_name)
       "regs": bench.case_regs();
       "motion": bench.case_motion();
