@@ -167,6 +167,9 @@ and have not been run.
 | quad_enc: an AX_CTRL write that changes QUAL_EN or QUAD while the filtered Z is high can make an index event with no motion (IDX_SEEN, the INDEX cause, INDEX_POS and INDEX_DELTA captured, POS reset in an index-reset mode) | `doc/quad_enc.rst` section 4.5 forms the qualified index Q from the present settings and takes an event on Q rising, and the block and the reference model follow it; keeping the previous filtered Z, A and B instead of the previous Q would remove it (page, model and RTL together); until then the settings are to be changed with ENABLE 0 |
 | quad_enc: the first SPEED after a SPEED_PERIOD write sums the steps from the previous speed tick to the new one, a span other than the new period | the page defines SPEED over the span between speed ticks (`doc/quad_enc.rst` section 4.7) |
 | quad_enc: the random plans write STALL_TIMEOUT up to 400, FILTER_LEN up to 6 and PRESCALE up to 7 only; larger live changes of these, and of SPEED_PERIOD, CPR and the compares, were run by a probe outside the suite, not by a test | the probe passed on the present RTL |
+| quad_enc: the wrap flags' clock-by-clock `irq` timing is run at FILTER_LEN 1, PRESCALE 0 only (`qe_wrap_edges`); no test puts a wrapping step in the cycle of CLEAR and LOAD together, of a first-index-only reset or of a qualified index, and `qe_wrap_edges` checks a replaced step's DIR but not its SPEED, EDGE_PERIOD, index distance or stall timer | the other settings and the replaced step's other counts are run by the random cases and the checkers, not by a directed test |
+| quad_enc: `qe_random_edges` fails under 20 wraps of each kind counted in the model, not in wraps read back or seen on `irq`; `qe_random_s1`, `qe_random_s2` and `make qe-long` never reach a linear wrap | the faults planted near the limits were caught by its PRDATA and `irq` compares; the other random cases keep their stimulus |
+| quad_enc: `qe_count`'s depth-4 base case does not reach a wrap from reset, so a one-line fault of the wrap flags fails its induction step (undecided, so `make formal-qe_count` fails) rather than with a trace from reset; `qe_cmp` takes the index-reset decision from the position unit's own wire, where `qe_count` forms it from the page | the depth keeps the proof at about 1 s; a 12-deep bounded check outside the suite gave traces from reset for the two limit faults |
 | loran_delay and loran_delay4: a step of LEVEL or more in a channel's background that then stays LEVEL - HYST or more from the frozen baseline holds that channel's detector active, so the channel cannot fire; the measurement waits in WAIT_TRIG until SW_TRIG, ABORT or a reset (a steady channel offset of about 40 LSB from reset at THRESH 32 does it) | the baseline freezes while a detector is active so that an impulse does not pull it (`doc/spec.rst` section 5.1); a release after a fixed number of active samples would need a page rule |
 | loran_delay: meas_ctrl compares its sample count with the live PRETRIG and HOLDOFF, capbuf with its own copy of PRETRIG taken at `arm` | they agree because both registers are locked from the ARM write to IDLE; a random probe of 200,000 transfers outside the suite found no change of either while armed |
 | uart_stream: a receiver restart (an accepted LINE_CFG or BAUD_DIV write, or SOFT_RESET) during a break gives a second break entry when the line is still low, and with CMD_EN 1 a second CMD_COUNT.BAD | the restart sends the receiver to hunt, where `doc/uart_stream.rst` section 5.2 has it wait for a high line only after a break entry; the page does not state the case |
