@@ -69,10 +69,10 @@ with NumPy, GNU make; for the flow and `make gls`, OpenROAD flow scripts, the IH
 and Icarus Verilog 13. `.ci/run` checks for the test command's tools and runs it; it fails
 when one is missing.
 
-On an 8-core machine, `.ci/run` took 45 minutes (2704 s) for the whole test command, with
-two long runs beside it for its first 30 minutes: over the half hour aimed at. The long parts
-are the top-level tests' builds and runs of loran_delay and loran_delay4, in `make test` and
-again in `make coverage`.
+On an 8-core machine, `.ci/run` took 33 minutes (1990 s) for the whole test command, with a
+mutant probe of quad_enc (three jobs) beside it for its first 20 minutes: over the half hour
+aimed at. The long parts are the top-level tests' builds and runs of loran_delay and
+loran_delay4, in `make test` and again in `make coverage`.
 
 ## loran_delay release 1.1
 
@@ -111,7 +111,7 @@ The targets are the requirements' figures. Each figure below was printed by `mak
 
 | check | result |
 |---|---|
-| `make lint test elab formal coverage mutants` (`.ci/run`) | PASS on a clone of main in 2704 s: lint of all six tops; 160 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants as below |
+| `make lint test elab formal coverage mutants` (`.ci/run`) | PASS on a clone of main in 1990 s: lint of all six tops; 162 tests passed, 0 failed, and the one listed known-issue test (pdm_snr_k48) failed as listed; elab of all six tops; 23 proofs; coverage as below; mutants as below |
 | RTL line and branch coverage (goal 90 %) | 100 % of lines (103 / 103) and of branches (218 / 218) of loran_delay's RTL; every checker cover point hit (54 / 54) (`make coverage`) |
 | mutants | 28 of 30 killed, 2 waived as equivalent (m18 and m13, their reasons in the table), 0 errors (`make mutants`) |
 | formal proofs | 23 of 23 proven by k-induction: loran_delay 6, the shared FIFO 1, pdm_rx 5, dotmatrix 3, uart_stream 3, quad_enc 3, loran_delay4 2 (`make formal`, every block) |
